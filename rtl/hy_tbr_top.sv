@@ -1,0 +1,559 @@
+// ============================================================================
+// hy_tbr_top.sv : Hylia-TBR top level
+// ============================================================================
+
+module hy_tbr_top
+  import hy_pkg::*;
+(
+  input  logic                       i_clk,
+  input  logic                       i_rst_n,
+
+  // Triangle stream
+  input  logic                       i_tri_tvalid,
+  output logic                       o_tri_tready,
+  input  logic [255:0]               i_tri_tdata,
+  input  logic [0:0]                 i_tri_tuser,
+  input  logic                       i_tri_tlast,
+
+  // Shader cluster
+  output logic [LANES-1:0]           o_shd_req_valid,
+  input  logic [LANES-1:0]           i_shd_req_ready,
+  output hy_shd_req_t [LANES-1:0]    o_shd_req,
+  input  logic [LANES-1:0]           i_shd_rsp_valid,
+  output logic [LANES-1:0]           o_shd_rsp_ready,
+  input  hy_shd_rsp_t [LANES-1:0]    i_shd_rsp,
+
+  // AXI4 master
+  output logic                       o_axi_awvalid,
+  input  logic                       i_axi_awready,
+  output logic [AXI_IDW-1:0]         o_axi_awid,
+  output logic [AXI_AW-1:0]          o_axi_awaddr,
+  output logic [7:0]                 o_axi_awlen,
+  output logic [2:0]                 o_axi_awsize,
+  output logic [1:0]                 o_axi_awburst,
+  output logic                       o_axi_wvalid,
+  input  logic                       i_axi_wready,
+  output logic [AXI_DW-1:0]          o_axi_wdata,
+  output logic [AXI_STRBW-1:0]       o_axi_wstrb,
+  output logic                       o_axi_wlast,
+  input  logic                       i_axi_bvalid,
+  output logic                       o_axi_bready,
+  input  logic [AXI_IDW-1:0]         i_axi_bid,
+  input  logic [1:0]                 i_axi_bresp,
+  output logic                       o_axi_arvalid,
+  input  logic                       i_axi_arready,
+  output logic [AXI_IDW-1:0]         o_axi_arid,
+  output logic [AXI_AW-1:0]          o_axi_araddr,
+  output logic [7:0]                 o_axi_arlen,
+  output logic [2:0]                 o_axi_arsize,
+  output logic [1:0]                 o_axi_arburst,
+  input  logic                       i_axi_rvalid,
+  output logic                       o_axi_rready,
+  input  logic [AXI_IDW-1:0]         i_axi_rid,
+  input  logic [AXI_DW-1:0]          i_axi_rdata,
+  input  logic [1:0]                 i_axi_rresp,
+  input  logic                       i_axi_rlast,
+
+  // APB4 registers
+  input  logic                       i_apb_psel,
+  input  logic                       i_apb_penable,
+  input  logic                       i_apb_pwrite,
+  input  logic [15:0]                i_apb_paddr,
+  input  logic [31:0]                i_apb_pwdata,
+  input  logic [3:0]                 i_apb_pstrb,
+  input  logic [2:0]                 i_apb_pprot,
+  output logic [31:0]                o_apb_prdata,
+  output logic                       o_apb_pready,
+  output logic                       o_apb_pslverr,
+
+  output logic                       o_irq
+);
+
+  // ==========================================================================
+  // Control
+  // ==========================================================================
+
+  hy_desc_t        desc;
+  hy_state_table_t state_table;
+  logic            frame_start;
+  logic            bin_en;
+  logic            bin_done;
+  logic            bin_resume;
+  logic            lm_exhausted;
+  logic            flush_req;
+  logic            flush_done;
+  logic            pass_reset;
+  logic            pass_reset_done;
+  logic            pass_start;
+  logic            pass_final;
+  logic            pass_done;
+  logic [AXI_CLIENTS-1:0] axi_err;
+  logic            shd_rsp_err;
+
+  hy_control u_control (
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_apb_psel        (i_apb_psel),
+    .i_apb_penable     (i_apb_penable),
+    .i_apb_pwrite      (i_apb_pwrite),
+    .i_apb_paddr       (i_apb_paddr),
+    .i_apb_pwdata      (i_apb_pwdata),
+    .i_apb_pstrb       (i_apb_pstrb),
+    .i_apb_pprot       (i_apb_pprot),
+    .o_apb_prdata      (o_apb_prdata),
+    .o_apb_pready      (o_apb_pready),
+    .o_apb_pslverr     (o_apb_pslverr),
+    .o_irq             (o_irq),
+    .o_desc            (desc),
+    .o_state_table     (state_table),
+    .o_frame_start     (frame_start),
+    .o_bin_en          (bin_en),
+    .i_bin_done        (bin_done),
+    .o_bin_resume      (bin_resume),
+    .i_lm_exhausted    (lm_exhausted),
+    .o_flush_req       (flush_req),
+    .i_flush_done      (flush_done),
+    .o_pass_reset      (pass_reset),
+    .i_pass_reset_done (pass_reset_done),
+    .o_pass_start      (pass_start),
+    .o_pass_final      (pass_final),
+    .i_pass_done       (pass_done),
+    .i_axi_err         (axi_err),
+    .i_shd_rsp_err     (shd_rsp_err)
+  );
+
+  // ==========================================================================
+  // AXI clients and arbiter
+  // ==========================================================================
+
+  logic      [AXI_CLIENTS-1:0] cl_ar_valid;
+  logic      [AXI_CLIENTS-1:0] cl_ar_ready;
+  hy_axi_a_t [AXI_CLIENTS-1:0] cl_ar;
+  logic      [AXI_CLIENTS-1:0] cl_r_valid;
+  hy_axi_r_t [AXI_CLIENTS-1:0] cl_r;
+  logic      [AXI_CLIENTS-1:0] cl_aw_valid;
+  logic      [AXI_CLIENTS-1:0] cl_aw_ready;
+  hy_axi_a_t [AXI_CLIENTS-1:0] cl_aw;
+  logic      [AXI_CLIENTS-1:0] cl_w_valid;
+  logic      [AXI_CLIENTS-1:0] cl_w_ready;
+  hy_axi_w_t [AXI_CLIENTS-1:0] cl_w;
+  logic      [AXI_CLIENTS-1:0] cl_b_valid;
+  hy_axi_b_t [AXI_CLIENTS-1:0] cl_b;
+
+  localparam int CL_LIST  = 0;
+  localparam int CL_SCHED = 1;
+  localparam int CL_WB    = 2;
+
+  // The scheduler only reads
+  assign cl_aw_valid[CL_SCHED] = 1'b0;
+  assign cl_aw[CL_SCHED]       = '0;
+  assign cl_w_valid[CL_SCHED]  = 1'b0;
+  assign cl_w[CL_SCHED]        = '0;
+
+  hy_axi_arbiter u_axi_arbiter (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_ar_valid    (cl_ar_valid),
+    .o_ar_ready    (cl_ar_ready),
+    .i_ar          (cl_ar),
+    .o_r_valid     (cl_r_valid),
+    .o_r           (cl_r),
+    .i_aw_valid    (cl_aw_valid),
+    .o_aw_ready    (cl_aw_ready),
+    .i_aw          (cl_aw),
+    .i_w_valid     (cl_w_valid),
+    .o_w_ready     (cl_w_ready),
+    .i_w           (cl_w),
+    .o_b_valid     (cl_b_valid),
+    .o_b           (cl_b),
+    .o_axi_awvalid (o_axi_awvalid),
+    .i_axi_awready (i_axi_awready),
+    .o_axi_awid    (o_axi_awid),
+    .o_axi_awaddr  (o_axi_awaddr),
+    .o_axi_awlen   (o_axi_awlen),
+    .o_axi_awsize  (o_axi_awsize),
+    .o_axi_awburst (o_axi_awburst),
+    .o_axi_wvalid  (o_axi_wvalid),
+    .i_axi_wready  (i_axi_wready),
+    .o_axi_wdata   (o_axi_wdata),
+    .o_axi_wstrb   (o_axi_wstrb),
+    .o_axi_wlast   (o_axi_wlast),
+    .i_axi_bvalid  (i_axi_bvalid),
+    .o_axi_bready  (o_axi_bready),
+    .i_axi_bid     (i_axi_bid),
+    .i_axi_bresp   (i_axi_bresp),
+    .o_axi_arvalid (o_axi_arvalid),
+    .i_axi_arready (i_axi_arready),
+    .o_axi_arid    (o_axi_arid),
+    .o_axi_araddr  (o_axi_araddr),
+    .o_axi_arlen   (o_axi_arlen),
+    .o_axi_arsize  (o_axi_arsize),
+    .o_axi_arburst (o_axi_arburst),
+    .i_axi_rvalid  (i_axi_rvalid),
+    .o_axi_rready  (o_axi_rready),
+    .i_axi_rid     (i_axi_rid),
+    .i_axi_rdata   (i_axi_rdata),
+    .i_axi_rresp   (i_axi_rresp),
+    .i_axi_rlast   (i_axi_rlast)
+  );
+
+  // ==========================================================================
+  // Binner and list manager
+  // ==========================================================================
+
+  logic    bin_valid;
+  logic    bin_ready;
+  hy_bin_t bin;
+
+  hy_binner u_binner (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_tvalid      (i_tri_tvalid),
+    .o_tready      (o_tri_tready),
+    .i_tdata       (i_tri_tdata),
+    .i_tuser       (i_tri_tuser),
+    .i_tlast       (i_tri_tlast),
+    .i_desc        (desc),
+    .i_state_table (state_table),
+    .i_frame_start (frame_start),
+    .i_bin_en      (bin_en),
+    .i_resume      (bin_resume),
+    .o_bin_done    (bin_done),
+    .o_bin_valid   (bin_valid),
+    .i_bin_ready   (bin_ready),
+    .o_bin         (bin)
+  );
+
+  logic                    map_rd;
+  logic                    map_group;
+  logic [9:0]              map_addr;
+  logic [63:0]             map_data;
+
+  hy_list_manager u_list_manager (
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_desc            (desc),
+    .i_frame_start     (frame_start),
+    .i_bin_valid       (bin_valid),
+    .o_bin_ready       (bin_ready),
+    .i_bin             (bin),
+    .i_pass_reset      (pass_reset),
+    .o_pass_reset_done (pass_reset_done),
+    .i_flush_req       (flush_req),
+    .o_flush_done      (flush_done),
+    .o_exhausted       (lm_exhausted),
+    .i_map_rd          (map_rd),
+    .i_map_group       (map_group),
+    .i_map_addr        (map_addr),
+    .o_map_data        (map_data),
+    .o_ar_valid        (cl_ar_valid[CL_LIST]),
+    .i_ar_ready        (cl_ar_ready[CL_LIST]),
+    .o_ar              (cl_ar[CL_LIST]),
+    .i_r_valid         (cl_r_valid[CL_LIST]),
+    .i_r               (cl_r[CL_LIST]),
+    .o_aw_valid        (cl_aw_valid[CL_LIST]),
+    .i_aw_ready        (cl_aw_ready[CL_LIST]),
+    .o_aw              (cl_aw[CL_LIST]),
+    .o_w_valid         (cl_w_valid[CL_LIST]),
+    .i_w_ready         (cl_w_ready[CL_LIST]),
+    .o_w               (cl_w[CL_LIST]),
+    .i_b_valid         (cl_b_valid[CL_LIST]),
+    .i_b               (cl_b[CL_LIST]),
+    .o_axi_err         (axi_err[CL_LIST])
+  );
+
+  // ==========================================================================
+  // Tile scheduler
+  // ==========================================================================
+
+  logic           work_valid;
+  logic           work_ready;
+  hy_work_t       work;
+  logic           clear_valid;
+  logic           clear_ready;
+  hy_clear_tile_t clear_tile;
+  logic           tile_done;
+  logic           wb_idle;
+
+  hy_tile_scheduler u_tile_scheduler (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_desc        (desc),
+    .i_frame_start (frame_start),
+    .i_pass_start  (pass_start),
+    .i_pass_final  (pass_final),
+    .o_pass_done   (pass_done),
+    .o_map_rd      (map_rd),
+    .o_map_group   (map_group),
+    .o_map_addr    (map_addr),
+    .i_map_data    (map_data),
+    .o_ar_valid    (cl_ar_valid[CL_SCHED]),
+    .i_ar_ready    (cl_ar_ready[CL_SCHED]),
+    .o_ar          (cl_ar[CL_SCHED]),
+    .i_r_valid     (cl_r_valid[CL_SCHED]),
+    .i_r           (cl_r[CL_SCHED]),
+    .o_work_valid  (work_valid),
+    .i_work_ready  (work_ready),
+    .o_work        (work),
+    .o_clear_valid (clear_valid),
+    .i_clear_ready (clear_ready),
+    .o_clear       (clear_tile),
+    .i_tile_done   (tile_done),
+    .i_wb_idle     (wb_idle),
+    .o_axi_err     (axi_err[CL_SCHED])
+  );
+
+  // ==========================================================================
+  // Setup and rasterizer
+  // ==========================================================================
+
+  logic                     setup_valid;
+  logic                     setup_ready;
+  hy_setup_pkg::hy_setup_t  setup;
+
+  hy_setup u_setup (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_desc        (desc),
+    .i_state_table (state_table),
+    .i_work_valid  (work_valid),
+    .o_work_ready  (work_ready),
+    .i_work        (work),
+    .o_setup_valid (setup_valid),
+    .i_setup_ready (setup_ready),
+    .o_setup       (setup)
+  );
+
+  logic             [LANES-1:0] quad_valid;
+  logic                         quad_ready;
+  hy_quad_t         [LANES-1:0] quad;
+  hy_bounds_array_t             bounds;
+  logic [TILE_BUFS-1:0][7:0]    bounds_seq;
+  logic [TILE_BUFS-1:0]         bounds_live;
+  hy_block_flags_t              late_busy;
+  hy_block_flags_t              blk_busy;
+  logic [LANES-1:0]             pend_dec_valid;
+  logic [LANES-1:0][BUF_W-1:0]  pend_dec_buf;
+  logic [LANES-1:0][BLOCK_IDX_W-1:0] pend_dec_blk;
+
+  hy_raster u_raster (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_desc           (desc),
+    .i_state_table    (state_table),
+    .i_setup_valid    (setup_valid),
+    .o_setup_ready    (setup_ready),
+    .i_setup          (setup),
+    .o_quad_valid     (quad_valid),
+    .i_quad_ready     (quad_ready),
+    .o_quad           (quad),
+    .i_bounds         (bounds),
+    .i_bounds_seq     (bounds_seq),
+    .i_bounds_live    (bounds_live),
+    .i_late_busy      (late_busy),
+    .i_pend_dec_valid (pend_dec_valid),
+    .i_pend_dec_buf   (pend_dec_buf),
+    .i_pend_dec_blk   (pend_dec_blk)
+  );
+
+  // ==========================================================================
+  // Quad ordering
+  // ==========================================================================
+
+  logic          [LANES-1:0] tquad_valid;
+  logic                      tquad_ready;
+  hy_tquad_t     [LANES-1:0] tquad;
+  logic          [LANES-1:0] early_valid;
+  logic                      early_ready;
+  hy_tquad_t     [LANES-1:0] early;
+  logic          [LANES-1:0] rdy_valid;
+  logic                      rdy_ready;
+  hy_ready_t     [LANES-1:0] rdy;
+  logic          [LANES-1:0] blend_valid;
+  logic                      blend_ready;
+  hy_blend_in_t  [LANES-1:0] blend;
+  logic          [LANES-1:0] retire_valid;
+  logic [LANES-1:0][TAG_W-1:0] retire_tag;
+  logic                      tile_start_valid;
+  hy_tile_info_t             tile_start;
+  logic                      reload_done;
+  logic                      tile_end_valid;
+  hy_tile_info_t             tile_end;
+  logic                      buf_free_valid;
+  logic [BUF_W-1:0]          buf_free_id;
+
+  hy_quad_order u_quad_order (
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_state_table      (state_table),
+    .i_quad_valid       (quad_valid),
+    .o_quad_ready       (quad_ready),
+    .i_quad             (quad),
+    .o_tquad_valid      (tquad_valid),
+    .i_tquad_ready      (tquad_ready),
+    .o_tquad            (tquad),
+    .o_tile_start_valid (tile_start_valid),
+    .o_tile_start       (tile_start),
+    .i_reload_done      (reload_done),
+    .i_early_valid      (early_valid),
+    .o_early_ready      (early_ready),
+    .i_early            (early),
+    .o_shd_req_valid    (o_shd_req_valid),
+    .i_shd_req_ready    (i_shd_req_ready),
+    .o_shd_req          (o_shd_req),
+    .i_shd_rsp_valid    (i_shd_rsp_valid),
+    .o_shd_rsp_ready    (o_shd_rsp_ready),
+    .i_shd_rsp          (i_shd_rsp),
+    .o_ready_valid      (rdy_valid),
+    .i_ready_ready      (rdy_ready),
+    .o_ready            (rdy),
+    .i_retire_valid     (retire_valid),
+    .i_retire_tag       (retire_tag),
+    .o_late_busy        (late_busy),
+    .o_blk_busy         (blk_busy),
+    .o_tile_end_valid   (tile_end_valid),
+    .o_tile_end         (tile_end),
+    .i_buf_free_valid   (buf_free_valid),
+    .i_buf_free_id      (buf_free_id),
+    .o_rsp_err          (shd_rsp_err)
+  );
+
+  // ==========================================================================
+  // Depth and stencil
+  // ==========================================================================
+
+  logic        ds_rd_valid;
+  logic        ds_rd_ready;
+  hy_tm_addr_t ds_rd_addr;
+  logic        ds_rd_data_valid;
+  hy_tm_data_t ds_rd_data;
+  logic        ds_wr_valid;
+  logic        ds_wr_ready;
+  hy_tm_addr_t ds_wr_addr;
+  hy_tm_data_t ds_wr_data;
+
+  hy_depth_stencil u_depth_stencil (
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_desc             (desc),
+    .i_state_table      (state_table),
+    .i_tile_start_valid (tile_start_valid),
+    .i_tile_start       (tile_start),
+    .i_tquad_valid      (tquad_valid),
+    .o_tquad_ready      (tquad_ready),
+    .i_tquad            (tquad),
+    .o_early_valid      (early_valid),
+    .i_early_ready      (early_ready),
+    .o_early            (early),
+    .i_ready_valid      (rdy_valid),
+    .o_ready_ready      (rdy_ready),
+    .i_ready            (rdy),
+    .o_blend_valid      (blend_valid),
+    .i_blend_ready      (blend_ready),
+    .o_blend            (blend),
+    .o_bounds           (bounds),
+    .o_bounds_seq       (bounds_seq),
+    .o_bounds_live      (bounds_live),
+    .o_pend_dec_valid   (pend_dec_valid),
+    .o_pend_dec_buf     (pend_dec_buf),
+    .o_pend_dec_blk     (pend_dec_blk),
+    .i_ds_rd_valid      (ds_rd_valid),
+    .o_ds_rd_ready      (ds_rd_ready),
+    .i_ds_rd_addr       (ds_rd_addr),
+    .o_ds_rd_data_valid (ds_rd_data_valid),
+    .o_ds_rd_data       (ds_rd_data),
+    .i_ds_wr_valid      (ds_wr_valid),
+    .o_ds_wr_ready      (ds_wr_ready),
+    .i_ds_wr_addr       (ds_wr_addr),
+    .i_ds_wr_data       (ds_wr_data)
+  );
+
+  // ==========================================================================
+  // Blend, resolve and writeback
+  // ==========================================================================
+
+  logic        col_rd_valid;
+  logic        col_rd_ready;
+  hy_tm_addr_t col_rd_addr;
+  logic        col_rd_data_valid;
+  hy_tm_data_t col_rd_data;
+  logic        col_wr_valid;
+  logic        col_wr_ready;
+  hy_tm_addr_t col_wr_addr;
+  hy_tm_data_t col_wr_data;
+
+  hy_blend u_blend (
+    .i_clk               (i_clk),
+    .i_rst_n             (i_rst_n),
+    .i_desc              (desc),
+    .i_state_table       (state_table),
+    .i_tile_start_valid  (tile_start_valid),
+    .i_tile_start        (tile_start),
+    .i_blend_valid       (blend_valid),
+    .o_blend_ready       (blend_ready),
+    .i_blend             (blend),
+    .o_retire_valid      (retire_valid),
+    .o_retire_tag        (retire_tag),
+    .i_col_rd_valid      (col_rd_valid),
+    .o_col_rd_ready      (col_rd_ready),
+    .i_col_rd_addr       (col_rd_addr),
+    .o_col_rd_data_valid (col_rd_data_valid),
+    .o_col_rd_data       (col_rd_data),
+    .i_col_wr_valid      (col_wr_valid),
+    .o_col_wr_ready      (col_wr_ready),
+    .i_col_wr_addr       (col_wr_addr),
+    .i_col_wr_data       (col_wr_data)
+  );
+
+  hy_resolve_writeback u_resolve_writeback (
+    .i_clk               (i_clk),
+    .i_rst_n             (i_rst_n),
+    .i_desc              (desc),
+    .i_tile_start_valid  (tile_start_valid),
+    .i_tile_start        (tile_start),
+    .o_reload_done       (reload_done),
+    .i_tile_end_valid    (tile_end_valid),
+    .i_tile_end          (tile_end),
+    .i_blk_busy          (blk_busy),
+    .o_buf_free_valid    (buf_free_valid),
+    .o_buf_free_id       (buf_free_id),
+    .i_clear_valid       (clear_valid),
+    .o_clear_ready       (clear_ready),
+    .i_clear             (clear_tile),
+    .o_tile_done         (tile_done),
+    .o_idle              (wb_idle),
+    .o_col_rd_valid      (col_rd_valid),
+    .i_col_rd_ready      (col_rd_ready),
+    .o_col_rd_addr       (col_rd_addr),
+    .i_col_rd_data_valid (col_rd_data_valid),
+    .i_col_rd_data       (col_rd_data),
+    .o_col_wr_valid      (col_wr_valid),
+    .i_col_wr_ready      (col_wr_ready),
+    .o_col_wr_addr       (col_wr_addr),
+    .o_col_wr_data       (col_wr_data),
+    .o_ds_rd_valid       (ds_rd_valid),
+    .i_ds_rd_ready       (ds_rd_ready),
+    .o_ds_rd_addr        (ds_rd_addr),
+    .i_ds_rd_data_valid  (ds_rd_data_valid),
+    .i_ds_rd_data        (ds_rd_data),
+    .o_ds_wr_valid       (ds_wr_valid),
+    .i_ds_wr_ready       (ds_wr_ready),
+    .o_ds_wr_addr        (ds_wr_addr),
+    .o_ds_wr_data        (ds_wr_data),
+    .o_ar_valid          (cl_ar_valid[CL_WB]),
+    .i_ar_ready          (cl_ar_ready[CL_WB]),
+    .o_ar                (cl_ar[CL_WB]),
+    .i_r_valid           (cl_r_valid[CL_WB]),
+    .i_r                 (cl_r[CL_WB]),
+    .o_aw_valid          (cl_aw_valid[CL_WB]),
+    .i_aw_ready          (cl_aw_ready[CL_WB]),
+    .o_aw                (cl_aw[CL_WB]),
+    .o_w_valid           (cl_w_valid[CL_WB]),
+    .i_w_ready           (cl_w_ready[CL_WB]),
+    .o_w                 (cl_w[CL_WB]),
+    .i_b_valid           (cl_b_valid[CL_WB]),
+    .i_b                 (cl_b[CL_WB]),
+    .o_axi_err           (axi_err[CL_WB])
+  );
+
+endmodule
