@@ -228,7 +228,8 @@ A group is 4x4 tiles, group ``(gx, gy)`` holding tiles ``4*gx`` to ``4*gx + 3``.
 A triangle whose candidate tiles number more than 8 is listed per group
 instead of per tile. The group test is the tile test with the group's sample
 rectangle (the group's pixels, clipped to the render target), and the
-candidate groups are those whose pixel range meets the bounding box. A tile
+candidate groups are those that hold a tile of the render target and whose
+pixel range meets the bounding box. A tile
 has work in a pass when its own listed bit or its group's listed bit is set.
 
 Order of entries
@@ -359,7 +360,7 @@ vertex order, differences ``dx1 = x1 - x0``, ``dy1 = y1 - y0``, ``dx2``,
 The reciprocal of ``A`` is formed as follows, with every operation on exact
 integers and ``>>`` a right shift that rounds toward minus infinity.
 
-1. ``e`` is the bit position of the leading one of ``A`` (0 to 44).
+1. ``e`` is the bit position of the leading one of ``A`` (0 to 42).
 2. ``M = A >> (e - 23)`` when ``e >= 23``, else ``M = A << (23 - e)``, so
    ``2^23 <= M < 2^24``.
 3. ``i = (M >> 17) mod 64``, and the seed is ``R = floor(2^31 / (129 + 2*i))``.
@@ -472,7 +473,8 @@ Bits         Field       Description
 363:360      discard     Pixel ``p`` discarded when bit ``360 + p`` is set
 ===========  ==========  ==============================================
 
-The depth field is used only when the state has ``shader_writes_depth``. A
+The depth field is used only when the state has ``shader_writes_depth``, and
+the discard field only when it has ``shader_may_discard``. A
 response whose tag is not in flight, or that arrives on another lane than its
 request, is ignored and flags ERR_STATUS.SHADER_RSP. Responses may return in
 any order.

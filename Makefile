@@ -1,0 +1,58 @@
+# ============================================================================
+# Makefile : lint, test, elaboration and model runs
+# ============================================================================
+
+SHELL      := /bin/bash
+BUILD      := build
+NPROC      := $(shell nproc)
+BUILDS     := large small
+VERILATOR  ?= verilator
+SLANG      ?= slang
+YOSYS      ?= yosys
+
+VLT_FLAGS  := --lint-only -Wall --top-module hy_tbr_top rtl/hy_lint.vlt
+
+.PHONY: all lint elab test model clean $(addprefix lint-,$(BUILDS)) \
+        $(addprefix elab-,$(BUILDS))
+
+all: lint test elab
+
+# ----------------------------------------------------------------------------
+# Lint
+# ----------------------------------------------------------------------------
+
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	$(VERILATOR) $(VLT_FLAGS) -f rtl/hy_$*.f
+	$(SLANG) -f rtl/hy_$*.f --top hy_tbr_top -q
+
+# ----------------------------------------------------------------------------
+# Elaboration checks
+# ----------------------------------------------------------------------------
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp BUILD_F=rtl/hy_$*.f $(YOSYS) -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+
+include dv/ref/ref.mk
+include dv/tb/tb.mk
+-include dv/unit/quad_order/unit.mk
+-include dv/unit/list_manager/unit.mk
+
+test: test-ref test-top measure
+
+# ----------------------------------------------------------------------------
+# Protocol models (outside CI)
+# ----------------------------------------------------------------------------
+
+-include dv/model/model.mk
+
+clean:
+	rm -rf $(BUILD)

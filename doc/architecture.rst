@@ -1,0 +1,155 @@
+=========================
+Hylia-TBR Architecture
+=========================
+
+.. sectnum::
+
+Hylia-TBR bins triangles into per-tile lists in external memory and then
+renders the frame one tile at a time into on-chip tile buffers with four
+samples per pixel. The block runs on one clock (425 MHz target on ASAP7) with
+one synchronous active-low reset. What is seen at the ports and in memory is
+specified in the interface specification. This document describes how the
+units divide the work. The pipeline decomposition (the 2x2 quad as the work
+unit, early depth and stencil ahead of shading, a coarse per-block depth
+reject, tile passes with resolves) follows "A Single (Unified) Shader GPU
+Microarchitecture for Embedded Systems", sections 2 and 3.
+
+Block diagram
+=============
+
+.. code-block:: text
+
+    APB4 ---> hy_control ----- descriptor, render states, phases -----+
+                  |                                                    |
+    AXI4-Stream   v                                                    v
+    --------> hy_binner ---> hy_list_manager ---+        hy_tile_scheduler
+                  (tile, record) entries        |        (walk, lists, records)
+                                                |                 |
+                                                v                 v (triangle, tile)
+                                          hy_axi_arbiter <--- hy_setup
+                                                ^                 |
+                                AXI4 master <---+                 v
+                                                |             hy_raster (8x8 blocks, quads)
+                                                |                 |
+                                                |                 v
+                                                |       hy_quad_order: reserve tag, claim buffer
+                                                |                 |
+                                                |                 v
+                                                |       hy_depth_stencil: early test
+                                                |                 |
+                                                |                 v
+                      shader cluster <----------+------ hy_quad_order: register, issue
+                            |                   |                 ^
+                            +--- responses -----+------> hy_quad_order: reorder, pick
+                                                |                 |
+                                                |                 v
+                                                |       hy_depth_stencil: late test
+                                                |                 |
+                                                |                 v
+                                                |            hy_blend ---- retire
+                                                |                 |
+                                                +------- hy_resolve_writeback
+
+Units
+=====
+
+The units and their jobs are listed in the following table.
+
+=======================  ===========================================================
+Module                   Job
+=======================  ===========================================================
+hy_binner                Stream input, culling, exact tile test, two entries per clock
+hy_list_manager          Heap allocation, per-tile lists, tile-state cache, flush
+hy_tile_scheduler        Tile walk, header, chunk and record reads, tile tokens
+hy_setup                 Edge functions at the tile origin, depth plane
+hy_raster                Block walk, coarse test, sub-block tests, quad queue
+hy_quad_order            Tags, buffer claim, per-pixel order, shader requests, picks
+hy_depth_stencil         D24S8 tile buffers, early and late tests, coarse bounds
+hy_blend                 Color tile buffers, blend equations, retirement
+hy_resolve_writeback     Resolve, spills, reloads, clears, color and depth writes
+hy_control               APB4 registers, frame queue, render states, phases
+hy_axi_arbiter           AXI4 IDs, quotas, W ordering
+=======================  ===========================================================
+
+Types, field layouts and build parameters are in hy_pkg. RAMs sit behind the
+hy_ram_1rw and hy_ram_1r1w wrappers so that synthesis can map arrays over
+4,096 bits to the ASAP7 macros.
+
+Binning
+=======
+
+The binner computes the doubled area and the three edge functions from 22-bit
+vertex differences over three pipeline stages, culls, and tests a 2x2 window
+of candidate tiles per clock against each tile's sample rectangle. Any two
+tiles of a 2x2 window differ in x or y parity, so the two entries emitted in
+one clock land in different banks of the list manager. A triangle that
+touches at most two tiles has a tile bounding box of at most 2x2 and takes
+one clock.
+
+The list manager reserves heap space in order at the input of its entry queue
+and refuses an entry whose reservation would pass the heap limit. Tile state
+(head, tail, fill count and a one-beat write-combining buffer with a valid bit
+per word) is cached in four banks by tile parity. A listed bitmap tells a
+first touch, which needs no read, from a refill. At the end of binning every
+dirty line and header is written back and every write response is awaited.
+
+Rendering
+=========
+
+The scheduler walks the tiles in row-major order, reads the header, chunks
+and records of each tile with work, and sends (triangle, tile) items to setup
+in submission order, followed by an end token that travels in band through
+every unit up to registration. Header and chunk reads of the next tiles are
+issued while the current tile renders.
+
+Setup builds the edge functions at the tile origin and the depth plane once
+per (triangle, tile). The rasterizer walks the 8x8 blocks met by the
+triangle's bounding box, rejects blocks by edge and coarse depth tests, tests
+the edges at the corners of each block's 4x4-pixel sub-blocks, and evaluates
+only sub-blocks that may hold coverage. Quads leave through a short queue, one
+per lane per clock, two from the same triangle in different quad banks in the
+large build.
+
+Quad ordering
+=============
+
+Every quad reserves a tag before the depth pipeline, from a free list per
+lane, so the depth pipeline never waits on the in-flight table. The first
+quad of a tile claims the tile's buffer at the same point and waits until the
+buffer is free, so the per-block counts only ever belong to one tile. Quads
+surviving the early test register at one in-order stage against a per-pixel
+scoreboard and link behind the youngest in-flight quad of each pixel. Shader
+responses are written into a payload table banked by lane, and a quad is
+ready once it has returned and every predecessor link has been released. A
+picker per lane selects ready quads, the late ones are tested, and every quad
+blends and retires in per-pixel submission order. The protocol is described
+with its model checks in the quad ordering document.
+
+Tile buffers
+============
+
+The large build has two tile buffers and the small build three, because a
+16x16 tile renders in less time than one shader latency plus the resolve of
+the tile before it. Each buffer holds per-sample D24S8 and color in four quad
+banks. A tile is cleared by setting per-quad clear flags. Each 8x8 block is
+resolved and written back as soon as the tile's end token has passed
+registration and the block's in-flight count is zero, so writeback of one
+tile overlaps rendering of the next.
+
+Passes and partial render
+=========================
+
+A frame runs as one or more passes. When the heap is exhausted the binner
+holds the refused entry, the lists are flushed, and a partial pass renders
+the tiles with work and spills their depth, stencil and color per sample.
+The heap and bitmaps are then reset, and binning resumes with the held
+triangle. The final pass visits every tile of the render target, reloading
+spilled tiles, and resolves them.
+
+Flow control and errors
+=======================
+
+Every unit boundary is a valid-ready handshake. Reads are issued only when
+their data has room, so RREADY stays high and one AXI client never blocks
+another's data. An AXI error response sets a sticky error bit and the frame
+still completes.

@@ -1,0 +1,1 @@
+-f rtl/hy_files.f

@@ -1,0 +1,2 @@
++define+HY_SMALL
+-f rtl/hy_files.f
