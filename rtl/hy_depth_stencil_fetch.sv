@@ -1,0 +1,36 @@
+// ============================================================================
+// hy_depth_stencil_fetch.sv : tile buffer word select with forwarding
+// ============================================================================
+
+// Sources are in priority order, lowest index first. A stage holds at most
+// one access per bank, so only the order between stages matters.
+module hy_depth_stencil_fetch
+  import hy_pkg::*;
+  import hy_depth_stencil_pkg::*;
+#(
+    parameter int FWD_N = 4
+) (
+    input  hy_tm_addr_t                  i_addr,
+    input  logic                         i_flag,
+    input  logic             [     31:0] i_clear_word,
+    input  hy_ds_bank_data_t             i_rd_data,
+    input  logic             [FWD_N-1:0] i_fwd_valid,
+    input  hy_tm_addr_t      [FWD_N-1:0] i_fwd_addr,
+    input  hy_tm_data_t      [FWD_N-1:0] i_fwd_data,
+    output hy_tm_data_t                  o_word
+);
+
+  always_comb begin
+    if (i_flag) begin
+      o_word = {QUAD_SAMPLES{i_clear_word}};
+    end else begin
+      o_word = i_rd_data[i_addr.buf_id][addr_bank(i_addr)];
+    end
+    for (int i = FWD_N - 1; i >= 0; i--) begin
+      if (i_fwd_valid[i] && (i_fwd_addr[i] == i_addr)) begin
+        o_word = i_fwd_data[i];
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,316 @@
+// ============================================================================
+// hy_depth_stencil_late.sv : late test pipeline in pick order
+// ============================================================================
+
+// Stages and credit match the early pipeline. Quads tested early keep their
+// coverage minus the discarded pixels and never touch the tile buffer.
+module hy_depth_stencil_late
+  import hy_pkg::*;
+  import hy_depth_stencil_pkg::*;
+#(
+    parameter int FWD_N = 4 * LANES
+) (
+    input logic                    i_clk,
+    input logic                    i_rst_n,
+    input hy_state_table_t         i_state_table,
+    input logic             [31:0] i_clear_word,
+    input hy_ds_flags_t            i_flags,
+    input hy_ds_bank_data_t        i_rd_data,
+
+    // Issue
+    input  logic                  i_issue,
+    input  logic      [LANES-1:0] i_lane_valid,
+    input  hy_ready_t [LANES-1:0] i_quad,
+    output logic                  o_credit,
+
+    // Forwarding and hazards
+    input  logic        [FWD_N-1:0] i_fwd_valid,
+    input  hy_tm_addr_t [FWD_N-1:0] i_fwd_addr,
+    input  hy_tm_data_t [FWD_N-1:0] i_fwd_data,
+    output logic        [LANES-1:0] o_busy_valid,
+    output hy_tm_addr_t [LANES-1:0] o_busy_addr,
+    output logic        [LANES-1:0] o_wr_valid,
+    output hy_tm_addr_t [LANES-1:0] o_wr_addr,
+    output hy_tm_data_t [LANES-1:0] o_wr_data,
+    output logic        [LANES-1:0] o_done_valid,
+    output hy_tm_addr_t [LANES-1:0] o_done_addr,
+    output hy_tm_data_t [LANES-1:0] o_done_data,
+
+    // Output
+    output logic         [LANES-1:0] o_blend_valid,
+    input  logic                     i_blend_ready,
+    output hy_blend_in_t [LANES-1:0] o_blend
+);
+
+  typedef struct packed {
+    logic       valid;
+    logic       tested;
+    hy_ready_t  rq;
+    hy_ds_ctl_t ctl;
+  } lane_t;
+
+  typedef struct packed {
+    logic         valid;
+    logic         tested;
+    hy_blend_in_t out;
+    hy_ds_ctl_t   ctl;
+    hy_cov_t      test_cov;
+    hy_qdepth_t   test_z;
+  } test_lane_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic hy_tm_addr_t lane_addr(hy_ready_t rq);
+    return make_addr(rq.buf_id, rq.qx, rq.qy);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ==========================================================================
+  // Issue into R
+  // ==========================================================================
+
+  logic              r_valid_r;
+  lane_t [LANES-1:0] r_lane_r;
+  logic  [LANES-1:0] r_flag_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r_valid_r <= 1'b0;
+    end else begin
+      r_valid_r <= i_issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_issue) begin
+      for (int l = 0; l < LANES; l++) begin
+        r_lane_r[l].valid  <= i_lane_valid[l];
+        r_lane_r[l].tested <= i_lane_valid[l] && i_quad[l].late;
+        r_lane_r[l].rq     <= i_quad[l];
+        r_lane_r[l].ctl    <= ds_ctl(i_state_table[i_quad[l].state], i_quad[l].back);
+        r_flag_r[l]        <= i_flags[i_quad[l].buf_id][quad_index(i_quad[l].qx, i_quad[l].qy)];
+      end
+    end
+  end
+
+  for (genvar l = 0; l < LANES; l++) begin : g_busy
+    assign o_busy_valid[l] = r_valid_r && r_lane_r[l].tested;
+    assign o_busy_addr[l]  = lane_addr(r_lane_r[l].rq);
+  end
+
+  // ==========================================================================
+  // R: word fetch and test operands
+  // ==========================================================================
+
+  hy_tm_data_t [LANES-1:0] r_word;
+  test_lane_t  [LANES-1:0] r_test;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_fetch
+    hy_depth_stencil_fetch #(
+        .FWD_N(FWD_N)
+    ) u_fetch (
+        .i_addr      (lane_addr(r_lane_r[l].rq)),
+        .i_flag      (r_flag_r[l]),
+        .i_clear_word(i_clear_word),
+        .i_rd_data   (i_rd_data),
+        .i_fwd_valid (i_fwd_valid),
+        .i_fwd_addr  (i_fwd_addr),
+        .i_fwd_data  (i_fwd_data),
+        .o_word      (r_word[l])
+    );
+  end
+
+  // The shader's depth replaces all four samples of its pixel
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      hy_cov_t    kept;
+      logic [3:0] discard;
+
+      // Discard bits count only for states that allow discard
+      discard              = r_lane_r[l].ctl.discard_en ? r_lane_r[l].rq.discard : 4'b0000;
+      kept                 = r_lane_r[l].rq.cov & ~pixel_to_samples(discard);
+
+      r_test[l].valid      = r_lane_r[l].valid;
+      r_test[l].tested     = r_lane_r[l].tested;
+      r_test[l].ctl        = r_lane_r[l].ctl;
+      r_test[l].test_cov   = kept;
+      r_test[l].out.tag    = r_lane_r[l].rq.tag;
+      r_test[l].out.buf_id = r_lane_r[l].rq.buf_id;
+      r_test[l].out.qx     = r_lane_r[l].rq.qx;
+      r_test[l].out.qy     = r_lane_r[l].rq.qy;
+      r_test[l].out.state  = r_lane_r[l].rq.state;
+      r_test[l].out.cov    = kept;
+      r_test[l].out.color  = r_lane_r[l].rq.color;
+      for (int s = 0; s < QUAD_SAMPLES; s++) begin
+        r_test[l].test_z[s] = r_lane_r[l].ctl.shader_depth ? r_lane_r[l].rq.shader_z[s/4]
+                                                            : r_lane_r[l].rq.z[s];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // T: test
+  // ==========================================================================
+
+  logic                    t_valid_r;
+  test_lane_t  [LANES-1:0] t_lane_r;
+  hy_tm_data_t [LANES-1:0] t_word_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      t_valid_r <= 1'b0;
+    end else begin
+      t_valid_r <= r_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (r_valid_r) begin
+      t_lane_r <= r_test;
+      t_word_r <= r_word;
+    end
+  end
+
+  hy_tm_data_t [LANES-1:0] t_new;
+  hy_cov_t     [LANES-1:0] t_pass;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_test
+    hy_depth_stencil_test u_test (
+        .i_ctl (t_lane_r[l].ctl),
+        .i_cov (t_lane_r[l].test_cov),
+        .i_z   (t_lane_r[l].test_z),
+        .i_word(t_word_r[l]),
+        .o_word(t_new[l]),
+        .o_pass(t_pass[l])
+    );
+  end
+
+  // ==========================================================================
+  // W: bank write and output push
+  // ==========================================================================
+
+  logic                     w_valid_r;
+  logic         [LANES-1:0] w_lane_valid_r;
+  logic         [LANES-1:0] w_tested_r;
+  hy_blend_in_t [LANES-1:0] w_out_r;
+  hy_tm_data_t  [LANES-1:0] w_word_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w_valid_r <= 1'b0;
+    end else begin
+      w_valid_r <= t_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (t_valid_r) begin
+      for (int l = 0; l < LANES; l++) begin
+        w_lane_valid_r[l] <= t_lane_r[l].valid;
+        w_tested_r[l]     <= t_lane_r[l].tested;
+        w_out_r[l]        <= t_lane_r[l].out;
+        if (t_lane_r[l].tested) begin
+          w_out_r[l].cov <= t_pass[l];
+        end
+        w_word_r[l] <= t_new[l];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      o_wr_valid[l] = w_valid_r && w_tested_r[l];
+      o_wr_addr[l]  = make_addr(w_out_r[l].buf_id, w_out_r[l].qx, w_out_r[l].qy);
+      o_wr_data[l]  = w_word_r[l];
+    end
+  end
+
+  // ==========================================================================
+  // Written words kept one more clock
+  // ==========================================================================
+
+  logic        [LANES-1:0] done_valid_r;
+  hy_tm_addr_t [LANES-1:0] done_addr_r;
+  hy_tm_data_t [LANES-1:0] done_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_valid_r <= '0;
+    end else begin
+      done_valid_r <= o_wr_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    done_addr_r <= o_wr_addr;
+    done_data_r <= o_wr_data;
+  end
+
+  assign o_done_valid = done_valid_r;
+  assign o_done_addr  = done_addr_r;
+  assign o_done_data  = done_data_r;
+
+  // ==========================================================================
+  // Output queue and credit
+  // ==========================================================================
+
+  localparam int ENTRY_W = LANES * (1 + $bits(hy_blend_in_t));
+
+  logic                 out_valid;
+  logic [    LANES-1:0] out_lane;
+  logic                 out_push_ready;
+  logic [OUT_CNT_W-1:0] out_count;
+  logic [  OUT_CNT_W:0] occupancy;
+
+  hy_fifo #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(w_valid_r),
+      .o_ready(out_push_ready),
+      .i_data ({w_lane_valid_r, w_out_r}),
+      .o_valid(out_valid),
+      .i_ready(i_blend_ready),
+      .o_data ({out_lane, o_blend}),
+      .o_count(out_count)
+  );
+
+  assign o_blend_valid = out_valid ? out_lane : '0;
+
+  assign occupancy = (OUT_CNT_W + 1)'(out_count) + (OUT_CNT_W + 1)'(r_valid_r)
+      + (OUT_CNT_W + 1)'(t_valid_r) + (OUT_CNT_W + 1)'(w_valid_r);
+  assign o_credit = occupancy < (OUT_CNT_W + 1)'(OUT_DEPTH);
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  property p_push_room;
+    @(posedge i_clk) disable iff (!i_rst_n) w_valid_r |-> out_push_ready;
+  endproperty
+  assert property (p_push_room);
+
+  property p_issue_credit;
+    @(posedge i_clk) disable iff (!i_rst_n) i_issue |-> o_credit;
+  endproperty
+  assert property (p_issue_credit);
+
+  property p_lane0_valid;
+    @(posedge i_clk) disable iff (!i_rst_n) (o_blend_valid != '0) |-> o_blend_valid[0];
+  endproperty
+  assert property (p_lane0_valid);
+
+  property p_hold_output;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (o_blend_valid != '0 && !i_blend_ready) |=> (o_blend_valid == $past(
+        o_blend_valid
+    )) && (o_blend == $past(
+        o_blend
+    ));
+  endproperty
+  assert property (p_hold_output);
+`endif
+
+endmodule

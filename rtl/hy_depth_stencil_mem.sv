@@ -1,0 +1,186 @@
+// ============================================================================
+// hy_depth_stencil_mem.sv : depth-stencil tile buffers and clear flags
+// ============================================================================
+
+module hy_depth_stencil_mem
+  import hy_pkg::*;
+  import hy_depth_stencil_pkg::*;
+#(
+    parameter int WR_N = 3
+) (
+    input logic        i_clk,
+    input logic        i_rst_n,
+    input logic [31:0] i_clear_word,
+
+    // Bank reads
+    input  logic             [TILE_BUFS-1:0][BANKS-1:0]            i_rd_en,
+    input  logic             [TILE_BUFS-1:0][BANKS-1:0][ROW_W-1:0] i_rd_row,
+    output hy_ds_bank_data_t                                       o_rd_data,
+
+    // Quad writes
+    input logic        [WR_N-1:0] i_wr_valid,
+    input hy_tm_addr_t [WR_N-1:0] i_wr_addr,
+    input hy_tm_data_t [WR_N-1:0] i_wr_data,
+
+    // Fast clear
+    input  logic                     i_clear_valid,
+    input  logic         [BUF_W-1:0] i_clear_buf,
+    output hy_ds_flags_t             o_flags,
+
+    // Side read return
+    input  logic        i_side_rd,
+    input  hy_tm_addr_t i_side_addr,
+    output logic        o_side_valid,
+    output hy_tm_data_t o_side_data
+);
+
+  // ==========================================================================
+  // Write select
+  // ==========================================================================
+
+  logic        [TILE_BUFS-1:0][BANKS-1:0]            wr_en;
+  logic        [TILE_BUFS-1:0][BANKS-1:0][ROW_W-1:0] wr_row;
+  hy_tm_data_t [TILE_BUFS-1:0][BANKS-1:0]            wr_data;
+
+  always_comb begin
+    wr_en   = '0;
+    wr_row  = '0;
+    wr_data = '0;
+    for (int k = 0; k < TILE_BUFS; k++) begin
+      for (int b = 0; b < BANKS; b++) begin
+        for (int i = 0; i < WR_N; i++) begin
+          if (i_wr_valid[i] && (int'(i_wr_addr[i].buf_id) == k) && (int'(addr_bank(
+                  i_wr_addr[i]
+              )) == b)) begin
+            wr_en[k][b]   = 1'b1;
+            wr_row[k][b]  = wr_row[k][b] | addr_row(i_wr_addr[i]);
+            wr_data[k][b] = wr_data[k][b] | i_wr_data[i];
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Bank RAMs
+  // ==========================================================================
+
+  for (genvar k = 0; k < TILE_BUFS; k++) begin : g_buf
+    for (genvar b = 0; b < BANKS; b++) begin : g_bank
+      hy_ram_1r1w #(
+          .WIDTH($bits(hy_tm_data_t)),
+          .DEPTH(BANK_ROWS)
+      ) u_ram (
+          .i_clk    (i_clk),
+          .i_rd_en  (i_rd_en[k][b]),
+          .i_rd_addr(i_rd_row[k][b]),
+          .o_rd_data(o_rd_data[k][b]),
+          .i_wr_en  (wr_en[k][b]),
+          .i_wr_addr(wr_row[k][b]),
+          .i_wr_data(wr_data[k][b])
+      );
+    end
+  end
+
+  // ==========================================================================
+  // Clear flags
+  // ==========================================================================
+
+  hy_ds_flags_t flags_r;
+  hy_ds_flags_t flags_nxt;
+
+  // A write in the clock of the fast clear wins, so a flag is never left set
+  // over a word that holds reloaded data.
+  always_comb begin
+    flags_nxt = flags_r;
+    if (i_clear_valid) begin
+      flags_nxt[i_clear_buf] = '1;
+    end
+    for (int i = 0; i < WR_N; i++) begin
+      if (i_wr_valid[i]) begin
+        flags_nxt[i_wr_addr[i].buf_id][i_wr_addr[i].quad] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flags_r <= '1;
+    end else begin
+      flags_r <= flags_nxt;
+    end
+  end
+
+  assign o_flags = flags_r;
+
+  // ==========================================================================
+  // Side read return
+  // ==========================================================================
+
+  logic        side_valid_r;
+  hy_tm_addr_t side_addr_r;
+  logic        side_flag_r;
+  logic        out_valid_r;
+  hy_tm_data_t out_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      side_valid_r <= 1'b0;
+      out_valid_r  <= 1'b0;
+    end else begin
+      side_valid_r <= i_side_rd;
+      out_valid_r  <= side_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_side_rd) begin
+      side_addr_r <= i_side_addr;
+      side_flag_r <= flags_r[i_side_addr.buf_id][i_side_addr.quad];
+    end
+    if (side_valid_r) begin
+      out_data_r <= side_flag_r ? {QUAD_SAMPLES{i_clear_word}}
+                                : o_rd_data[side_addr_r.buf_id][addr_bank(side_addr_r)];
+    end
+  end
+
+  assign o_side_valid = out_valid_r;
+  assign o_side_data  = out_data_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n) begin
+      for (int k = 0; k < TILE_BUFS; k++) begin
+        for (int b = 0; b < BANKS; b++) begin
+          int writers;
+          writers = 0;
+          for (int i = 0; i < WR_N; i++) begin
+            if (i_wr_valid[i] && (int'(i_wr_addr[i].buf_id) == k) && (int'(addr_bank(
+                    i_wr_addr[i]
+                )) == b)) begin
+              writers++;
+            end
+          end
+          assert (writers <= 1)
+          else $error("hy_depth_stencil_mem: two writes to buffer %0d bank %0d", k, b);
+        end
+      end
+      for (int i = 0; i < WR_N; i++) begin
+        if (i_wr_valid[i]) begin
+          assert (int'(i_wr_addr[i].buf_id) < TILE_BUFS)
+          else $error("hy_depth_stencil_mem: write to buffer %0d", i_wr_addr[i].buf_id);
+        end
+      end
+      if (i_side_rd) begin
+        assert (int'(i_side_addr.buf_id) < TILE_BUFS)
+        else $error("hy_depth_stencil_mem: side read of buffer %0d", i_side_addr.buf_id);
+      end
+    end
+  end
+`endif
+
+endmodule
