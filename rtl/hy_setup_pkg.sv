@@ -6,30 +6,99 @@ package hy_setup_pkg;
 
   import hy_pkg::*;
 
-  localparam int ZPLANE_W = 64;
-  localparam int GRAD_W   = 37;
+  // Constants shared by setup and the rasterizer, each unit uses a subset
+  /* verilator lint_off UNUSEDPARAM */
 
-  // Edge values at the tile origin with the top-left bias applied,
-  // steps per sixteenth of a pixel
+  // ==========================================================================
+  // Widths
+  // ==========================================================================
+
+  localparam int ZPLANE_W = 64;
+  localparam int GRAD_W = 37;
+  localparam int STEP_W = 26;
+  localparam int CORNER_W = 33;
+  localparam int ZOFF_W = 47;
+  localparam int VTX_W = 21;
+  localparam int DIFF_W = VTX_W + 1;
+  localparam int RECIP_W = 25;
+
+  // Largest sample offset inside a 4x4-pixel sub-block, sixteenths
+  localparam int SUB_SPAN = 61;
+  localparam int SUB_BASE = 3;
+
+  // ==========================================================================
+  // Setup item
+  // ==========================================================================
+
+  // Edge values are E - bias at the tile origin, so a sample is inside when
+  // the stepped value is not negative. Steps are per sixteenth of a pixel.
+  // z_origin already holds the rounding term 2^15. z_offset[4*p+k] is
+  // 16*(Gx*u + Gy*v) for sample k of pixel p of a quad, from the quad's
+  // top-left corner. corner_sub is the offset of the sample corner that
+  // maximizes the edge over a sub-block.
   typedef struct packed {
-    logic                    kind_end;
-    logic                    tile_first;
-    hy_tile_info_t           info;
-    logic [STATE_IDX_W-1:0]  state;
-    logic                    back;
-    logic [REC_OFF_W-1:0]    rec_off;
-    logic [2:0][EDGE_W-1:0]  edge_origin;
-    logic [2:0][25:0]        step_x;
-    logic [2:0][25:0]        step_y;
-    logic [ZPLANE_W-1:0]     z_origin;
-    logic [GRAD_W-1:0]       grad_x;
-    logic [GRAD_W-1:0]       grad_y;
-    logic [DEPTH_W-1:0]      zmin;
-    logic [DEPTH_W-1:0]      zmax;
-    logic [TILE_LOG2-1:0]    px_min;
-    logic [TILE_LOG2-1:0]    px_max;
-    logic [TILE_LOG2-1:0]    py_min;
-    logic [TILE_LOG2-1:0]    py_max;
+    logic                                kind_end;
+    logic                                tile_first;
+    hy_tile_info_t                       info;
+    logic [STATE_IDX_W-1:0]              state;
+    logic                                back;
+    logic [REC_OFF_W-1:0]                rec_off;
+    logic                                empty;
+    logic [2:0][EDGE_W-1:0]              edge_origin;
+    logic [2:0][STEP_W-1:0]              step_x;
+    logic [2:0][STEP_W-1:0]              step_y;
+    logic [2:0][CORNER_W-1:0]            corner_sub;
+    logic [ZPLANE_W-1:0]                 z_origin;
+    logic [GRAD_W-1:0]                   grad_x;
+    logic [GRAD_W-1:0]                   grad_y;
+    logic [QUAD_SAMPLES-1:0][ZOFF_W-1:0] z_offset;
+    logic [DEPTH_W-1:0]                  zmin;
+    logic [DEPTH_W-1:0]                  zmax;
+    logic [TILE_LOG2-1:0]                px_min;
+    logic [TILE_LOG2-1:0]                px_max;
+    logic [TILE_LOG2-1:0]                py_min;
+    logic [TILE_LOG2-1:0]                py_max;
   } hy_setup_t;
+
+  // ==========================================================================
+  // Rasterizer internals
+  // ==========================================================================
+
+  localparam int TRI_SLOTS = 8;
+  localparam int SLOT_W = $clog2(TRI_SLOTS);
+  localparam int PIECE_QY = LANES;
+  localparam int PIECE_QUADS = 2 * PIECE_QY;
+  localparam int PIECE_ROWS = 2 * PIECE_QY;
+  localparam int HALVES = 2 / PIECE_QY;
+  localparam int EDGE_SAT_W = 35;
+  localparam int ZQ_W = 48;
+  localparam int PEND_W = 8;
+
+  // Block handed from the walk to the evaluator. An empty sub-block mask
+  // carries only the end of its triangle.
+  typedef struct packed {
+    logic [SLOT_W-1:0]  slot;
+    logic [BLOCK_W-1:0] bx;
+    logic [BLOCK_W-1:0] by;
+    logic [3:0]         sub_mask;
+    logic               tri_end;
+  } hy_rblock_t;
+
+  typedef struct packed {
+    logic [QUAD_W-1:0] qx;
+    logic [QUAD_W-1:0] qy;
+    hy_cov_t           cov;
+    logic [ZQ_W-1:0]   zq;
+  } hy_rquad_t;
+
+  // Evaluated piece of a sub-block, quad q at column q % 2 and row q / 2
+  typedef struct packed {
+    hy_rquad_t [PIECE_QUADS-1:0] quad;
+    logic [PIECE_QUADS-1:0]      quad_mask;
+    logic                        blk_end;
+    logic                        tri_end;
+  } hy_rpiece_t;
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

@@ -1,0 +1,774 @@
+// ============================================================================
+// hy_setup.sv : triangle setup per tile work item
+// ============================================================================
+
+module hy_setup
+  import hy_pkg::*;
+  import hy_setup_pkg::*;
+(
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    // Setup reads only the render target size, and culling was done by the
+    // binner, so most of the frame state is left unread here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  hy_desc_t                i_desc,
+    input  hy_state_table_t         i_state_table,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                    i_work_valid,
+    output logic                    o_work_ready,
+    input  hy_work_t                i_work,
+    output logic                    o_setup_valid,
+    input  logic                    i_setup_ready,
+    output hy_setup_pkg::hy_setup_t o_setup
+);
+
+  // ==========================================================================
+  // Stage plan
+  // ==========================================================================
+
+  // Every stage moves together, so a value computed from stage n and
+  // registered belongs to the item in stage n + 1. Multipliers take three.
+  localparam int ST_DIFF = 1;
+  localparam int ST_ABS = 5;
+  localparam int ST_NORM = 6;
+  localparam int ST_T1 = 9;
+  localparam int ST_RT1 = 12;
+  localparam int ST_R1 = 13;
+  localparam int ST_T2 = 16;
+  localparam int ST_NDIFF = 16;
+  localparam int ST_RT2 = 19;
+  localparam int ST_R2 = 20;
+  localparam int ST_NR = 23;
+  localparam int ST_GRAD = 24;
+  localparam int ST_GPROD = 27;
+  localparam int ST_OUT = 28;
+  localparam int STAGES = ST_OUT + 1;
+
+  localparam int AREA_W = 2 * DIFF_W + 1;
+  localparam int DZ_W = DEPTH_W + 1;
+  localparam int N_W = DZ_W + DIFF_W + 1;
+  localparam int NR_P_W = N_W + RECIP_W + 1;
+  localparam int MR_W = 25;
+  localparam int PX_W = 13;
+  localparam int OFF_U_W = 6;
+
+  // ==========================================================================
+  // Carried item
+  // ==========================================================================
+
+  typedef struct packed {
+    logic                    kind_end;
+    logic                    tile_first;
+    hy_tile_info_t           info;
+    logic [STATE_IDX_W-1:0]  state;
+    logic [REC_OFF_W-1:0]    rec_off;
+    logic [2:0][VTX_W-1:0]   x;
+    logic [2:0][VTX_W-1:0]   y;
+    logic [2:0][DEPTH_W-1:0] z;
+  } carry_t;
+
+  logic   adv;
+  logic   valid_r  [STAGES];
+  carry_t carry_r  [STAGES];
+  carry_t carry_in;
+
+  assign adv          = !valid_r[ST_OUT] || i_setup_ready;
+  assign o_work_ready = adv && i_rst_n;
+
+  always_comb begin
+    carry_in.kind_end   = i_work.kind_end;
+    carry_in.tile_first = i_work.tile_first;
+    carry_in.info       = i_work.info;
+    carry_in.state      = i_work.rec.triangle.state_id[STATE_IDX_W-1:0];
+    carry_in.rec_off    = i_work.rec_off;
+    for (int v = 0; v < 3; v++) begin
+      carry_in.x[v] = i_work.rec.triangle.v[v].x[VTX_W-1:0];
+      carry_in.y[v] = i_work.rec.triangle.v[v].y[VTX_W-1:0];
+      carry_in.z[v] = i_work.rec.triangle.v[v].z;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 0; s < STAGES; s++) begin
+        valid_r[s] <= 1'b0;
+      end
+    end else if (adv) begin
+      valid_r[0] <= i_work_valid;
+      for (int s = 1; s < STAGES; s++) begin
+        valid_r[s] <= valid_r[s-1];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (adv) begin
+      carry_r[0] <= carry_in;
+      for (int s = 1; s < STAGES; s++) begin
+        carry_r[s] <= carry_r[s-1];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  function automatic logic signed [DIFF_W-1:0] vdiff(logic [VTX_W-1:0] b, logic [VTX_W-1:0] a);
+    return $signed({1'b0, b}) - $signed({1'b0, a});
+  endfunction
+
+  function automatic logic signed [DZ_W-1:0] zdiff(logic [DEPTH_W-1:0] b, logic [DEPTH_W-1:0] a);
+    return $signed({1'b0, b}) - $signed({1'b0, a});
+  endfunction
+
+  function automatic logic [VTX_W-1:0] tile_origin(logic [TILE_COORD_W-1:0] t);
+    return VTX_W'({t, {(TILE_LOG2 + COORD_FRAC) {1'b0}}});
+  endfunction
+
+  // ==========================================================================
+  // Area
+  // ==========================================================================
+
+  logic signed [DIFF_W-1:0] dx1_r;
+  logic signed [DIFF_W-1:0] dy1_r;
+  logic signed [DIFF_W-1:0] dx2_r;
+  logic signed [DIFF_W-1:0] dy2_r;
+
+  always_ff @(posedge i_clk) begin
+    if (adv) begin
+      dx1_r <= vdiff(carry_r[ST_DIFF-1].x[1], carry_r[ST_DIFF-1].x[0]);
+      dy1_r <= vdiff(carry_r[ST_DIFF-1].y[1], carry_r[ST_DIFF-1].y[0]);
+      dx2_r <= vdiff(carry_r[ST_DIFF-1].x[2], carry_r[ST_DIFF-1].x[0]);
+      dy2_r <= vdiff(carry_r[ST_DIFF-1].y[2], carry_r[ST_DIFF-1].y[0]);
+    end
+  end
+
+  logic signed [2*DIFF_W-1:0] area_pos;
+  logic signed [2*DIFF_W-1:0] area_neg;
+
+  hy_setup_mul #(
+      .A_W(DIFF_W),
+      .B_W(DIFF_W)
+  ) u_mul_area_pos (
+      .i_clk(i_clk),
+      .i_en (adv),
+      .i_a  (dx1_r),
+      .i_b  (dy2_r),
+      .o_p  (area_pos)
+  );
+
+  hy_setup_mul #(
+      .A_W(DIFF_W),
+      .B_W(DIFF_W)
+  ) u_mul_area_neg (
+      .i_clk(i_clk),
+      .i_en (adv),
+      .i_a  (dx2_r),
+      .i_b  (dy1_r),
+      .o_p  (area_neg)
+  );
+
+  // Both differences are formed so the sign picks one without a negate
+  logic signed [AREA_W-1:0] area_fwd;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [AREA_W-1:0] area_rev;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [AREA_W-2:0] area_abs_r;
+  logic                     swap_r     [STAGES];
+  logic                     zero_r     [STAGES];
+
+  assign area_fwd = AREA_W'(area_pos) - AREA_W'(area_neg);
+  assign area_rev = AREA_W'(area_neg) - AREA_W'(area_pos);
+
+  always_ff @(posedge i_clk) begin
+    if (adv) begin
+      area_abs_r <= area_fwd[AREA_W-1] ? area_rev[AREA_W-2:0] : area_fwd[AREA_W-2:0];
+      swap_r[ST_ABS] <= area_fwd[AREA_W-1];
+      zero_r[ST_ABS] <= (area_fwd == '0);
+      for (int s = ST_ABS + 1; s < STAGES; s++) begin
+        swap_r[s] <= swap_r[s-1];
+        zero_r[s] <= zero_r[s-1];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Reciprocal seed
+  // ==========================================================================
+
+  logic [       5:0] lead;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [AREA_W-2:0] area_norm;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [      23:0] mant;
+  logic [      23:0] seed;
+
+  always_comb begin
+    lead = '0;
+    for (int b = 0; b < AREA_W - 1; b++) begin
+      if (area_abs_r[b]) begin
+        lead = 6'(b);
+      end
+    end
+  end
+
+  assign area_norm = area_abs_r << (6'(AREA_W - 2) - lead);
+  assign mant      = area_norm[AREA_W-2-:24];
+
+  hy_setup_seed u_seed (
+      .i_index(mant[22:17]),
+      .o_seed (seed)
+  );
+
+  logic [ 5:0] lead_r  [STAGES];
+  logic [23:0] mant_r  [STAGES];
+  logic [23:0] recip0_r[STAGES];
+
+  always_ff @(posedge i_clk) begin
+    if (adv) begin
+      lead_r[ST_NORM]   <= lead;
+      mant_r[ST_NORM]   <= mant;
+      recip0_r[ST_NORM] <= seed;
+      for (int s = ST_NORM + 1; s < STAGES; s++) begin
+        lead_r[s]   <= lead_r[s-1];
+        mant_r[s]   <= mant_r[s-1];
+        recip0_r[s] <= recip0_r[s-1];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Newton-Raphson steps
+  // ==========================================================================
+
+  // Each step is T = (M*R) >> 23, then R = (R*2^25 - R*T) >> 24. T can
+  // pass 2^24 slightly, so it is carried as a 26-bit signed operand.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [ 2*MR_W-1:0] mr1;
+  logic signed [ 2*MR_W-1:0] mr2;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [   2*MR_W:0] rt1;
+  logic signed [   2*MR_W:0] rt2;
+  logic signed [     MR_W:0] t1;
+  logic signed [     MR_W:0] t2;
+  logic        [       23:0] recip1_r [STAGES];
+  logic        [RECIP_W-1:0] recip2_r;
+
+  hy_setup_mul #(
+      .A_W(MR_W),
+      .B_W(MR_W)
+  ) u_mul_mr1 (
+      .i_clk(i_clk),
+      .i_en (adv),
+      .i_a  ($signed({1'b0, mant_r[ST_NORM]})),
+      .i_b  ($signed({1'b0, recip0_r[ST_NORM]})),
+      .o_p  (mr1)
+  );
+
+  assign t1 = $signed({1'b0, mr1[23+:MR_W]});
+
+  hy_setup_mul #(
+      .A_W(MR_W),
+      .B_W(MR_W + 1)
+  ) u_mul_rt1 (
+      .i_clk(i_clk),
+      .i_en (adv),
+      .i_a  ($signed({1'b0, recip0_r[ST_T1]})),
+      .i_b  (t1),
+      .o_p  (rt1)
+  );
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [RECIP_W:0] nr_update(logic [23:0] r, logic signed [2*MR_W:0] rt);
+    logic signed [2*MR_W+1:0] scaled;
+    scaled = $signed({2'b0, r, 25'b0}) - (2 * MR_W + 2)'(rt);
+    return scaled[24+:RECIP_W+1];
+  endfunction
+
+  logic [RECIP_W:0] recip1_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [RECIP_W:0] recip2_full;
+
+  assign recip1_full = nr_update(recip0_r[ST_RT1], rt1);
+
+  always_ff @(posedge i_clk) begin
+    if (adv) begin
+      recip1_r[ST_R1] <= recip1_full[23:0];
+      for (int s = ST_R1 + 1; s < STAGES; s++) begin
+        recip1_r[s] <= recip1_r[s-1];
+      end
+    end
+  end
+
+  hy_setup_mul #(
+      .A_W(MR_W),
+      .B_W(MR_W)
+  ) u_mul_mr2 (
+      .i_clk(i_clk),
+      .i_en (adv),
+      .i_a  ($signed({1'b0, mant_r[ST_R1]})),
+      .i_b  ($signed({1'b0, recip1_r[ST_R1]})),
+      .o_p  (mr2)
+  );
+
+  assign t2 = $signed({1'b0, mr2[23+:MR_W]});
+
+  hy_setup_mul #(
+      .A_W(MR_W),
+      .B_W(MR_W + 1)
+  ) u_mul_rt2 (
+      .i_clk(i_clk),
+      .i_en (adv),
+      .i_a  ($signed({1'b0, recip1_r[ST_T2]})),
+      .i_b  (t2),
+      .o_p  (rt2)
+  );
+
+  assign recip2_full = nr_update(recip1_r[ST_RT2], rt2);
+
+  always_ff @(posedge i_clk) begin
+    if (adv) begin
+      recip2_r <= (recip2_full > (RECIP_W + 1)'(1 << 24)) ? RECIP_W'(1 << 24)
+                                                          : recip2_full[RECIP_W-1:0];
+    end
+  end
+
+  // ==========================================================================
+  // Depth normals
+  // ==========================================================================
+
+  logic signed [  DZ_W-1:0] dz1_r;
+  logic signed [  DZ_W-1:0] dz2_r;
+  logic signed [DIFF_W-1:0] ndx1_r;
+  logic signed [DIFF_W-1:0] ndy1_r;
+  logic signed [DIFF_W-1:0] ndx2_r;
+  logic signed [DIFF_W-1:0] ndy2_r;
+
+  always_ff @(posedge i_clk) begin
+    if (adv) begin
+      dz1_r  <= zdiff(carry_r[ST_NDIFF-1].z[1], carry_r[ST_NDIFF-1].z[0]);
+      dz2_r  <= zdiff(carry_r[ST_NDIFF-1].z[2], carry_r[ST_NDIFF-1].z[0]);
+      ndx1_r <= vdiff(carry_r[ST_NDIFF-1].x[1], carry_r[ST_NDIFF-1].x[0]);
+      ndy1_r <= vdiff(carry_r[ST_NDIFF-1].y[1], carry_r[ST_NDIFF-1].y[0]);
+      ndx2_r <= vdiff(carry_r[ST_NDIFF-1].x[2], carry_r[ST_NDIFF-1].x[0]);
+      ndy2_r <= vdiff(carry_r[ST_NDIFF-1].y[2], carry_r[ST_NDIFF-1].y[0]);
+    end
+  end
+
+  logic signed [DZ_W+DIFF_W-1:0] nx_pos;
+  logic signed [DZ_W+DIFF_W-1:0] nx_neg;
+  logic signed [DZ_W+DIFF_W-1:0] ny_pos;
+  logic signed [DZ_W+DIFF_W-1:0] ny_neg;
+
+  hy_setup_mul #(
+      .A_W(DZ_W),
+      .B_W(DIFF_W)
+  ) u_mul_nx_pos (
+      .i_clk(i_clk),
+      .i_en (adv),
+      .i_a  (dz1_r),
+      .i_b  (ndy2_r),
+      .o_p  (nx_pos)
+  );
+
+  hy_setup_mul #(
+      .A_W(DZ_W),
+      .B_W(DIFF_W)
+  ) u_mul_nx_neg (
+      .i_clk(i_clk),
+      .i_en (adv),
+      .i_a  (dz2_r),
+      .i_b  (ndy1_r),
+      .o_p  (nx_neg)
+  );
+
+  hy_setup_mul #(
+      .A_W(DZ_W),
+      .B_W(DIFF_W)
+  ) u_mul_ny_pos (
+      .i_clk(i_clk),
+      .i_en (adv),
+      .i_a  (dz2_r),
+      .i_b  (ndx1_r),
+      .o_p  (ny_pos)
+  );
+
+  hy_setup_mul #(
+      .A_W(DZ_W),
+      .B_W(DIFF_W)
+  ) u_mul_ny_neg (
+      .i_clk(i_clk),
+      .i_en (adv),
+      .i_a  (dz1_r),
+      .i_b  (ndx2_r),
+      .o_p  (ny_neg)
+  );
+
+  // Swapping v1 and v2 negates both normals
+  logic signed [N_W-1:0] nx_r;
+  logic signed [N_W-1:0] ny_r;
+
+  always_ff @(posedge i_clk) begin
+    if (adv) begin
+      nx_r <= swap_r[ST_R2-1] ? N_W'(nx_neg) - N_W'(nx_pos) : N_W'(nx_pos) - N_W'(nx_neg);
+      ny_r <= swap_r[ST_R2-1] ? N_W'(ny_neg) - N_W'(ny_pos) : N_W'(ny_pos) - N_W'(ny_neg);
+    end
+  end
+
+  // ==========================================================================
+  // Gradients
+  // ==========================================================================
+
+  logic signed [NR_P_W-1:0] nxr;
+  logic signed [NR_P_W-1:0] nyr;
+
+  hy_setup_mul #(
+      .A_W(N_W),
+      .B_W(RECIP_W + 1)
+  ) u_mul_gx (
+      .i_clk(i_clk),
+      .i_en (adv),
+      .i_a  (nx_r),
+      .i_b  ($signed({1'b0, recip2_r})),
+      .o_p  (nxr)
+  );
+
+  hy_setup_mul #(
+      .A_W(N_W),
+      .B_W(RECIP_W + 1)
+  ) u_mul_gy (
+      .i_clk(i_clk),
+      .i_en (adv),
+      .i_a  (ny_r),
+      .i_b  ($signed({1'b0, recip2_r})),
+      .o_p  (nyr)
+  );
+
+  localparam logic signed [GRAD_W-1:0] GRAD_MAX = GRAD_W'((64'sd1 <<< (GRAD_W - 1)) - 1);
+
+  function automatic logic signed [GRAD_W-1:0] grad_sat(logic signed [NR_P_W-1:0] prod,
+                                                        logic [5:0] shift);
+    logic signed [NR_P_W-1:0] scaled;
+    scaled = prod >>> (shift + 6'd8);
+    if (scaled > NR_P_W'(GRAD_MAX)) begin
+      return GRAD_MAX;
+    end else if (scaled < -NR_P_W'(GRAD_MAX)) begin
+      return -GRAD_MAX;
+    end
+    return scaled[GRAD_W-1:0];
+  endfunction
+
+  logic signed [GRAD_W-1:0] grad_x_r[STAGES];
+  logic signed [GRAD_W-1:0] grad_y_r[STAGES];
+
+  always_ff @(posedge i_clk) begin
+    if (adv) begin
+      grad_x_r[ST_GRAD] <= grad_sat(nxr, lead_r[ST_NR]);
+      grad_y_r[ST_GRAD] <= grad_sat(nyr, lead_r[ST_NR]);
+      for (int s = ST_GRAD + 1; s < STAGES; s++) begin
+        grad_x_r[s] <= grad_x_r[s-1];
+        grad_y_r[s] <= grad_y_r[s-1];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Plane at the tile origin
+  // ==========================================================================
+
+  logic signed [DIFF_W-1:0] rx0_r;
+  logic signed [DIFF_W-1:0] ry0_r;
+
+  always_ff @(posedge i_clk) begin
+    if (adv) begin
+      rx0_r <= vdiff(tile_origin(carry_r[ST_GRAD-1].info.tile.x), carry_r[ST_GRAD-1].x[0]);
+      ry0_r <= vdiff(tile_origin(carry_r[ST_GRAD-1].info.tile.y), carry_r[ST_GRAD-1].y[0]);
+    end
+  end
+
+  logic signed [GRAD_W+DIFF_W-1:0] gx_rx;
+  logic signed [GRAD_W+DIFF_W-1:0] gy_ry;
+
+  hy_setup_mul #(
+      .A_W(GRAD_W),
+      .B_W(DIFF_W)
+  ) u_mul_zx (
+      .i_clk(i_clk),
+      .i_en (adv),
+      .i_a  (grad_x_r[ST_GRAD]),
+      .i_b  (rx0_r),
+      .o_p  (gx_rx)
+  );
+
+  hy_setup_mul #(
+      .A_W(GRAD_W),
+      .B_W(DIFF_W)
+  ) u_mul_zy (
+      .i_clk(i_clk),
+      .i_en (adv),
+      .i_a  (grad_y_r[ST_GRAD]),
+      .i_b  (ry0_r),
+      .o_p  (gy_ry)
+  );
+
+  // Quad sample offsets, x terms for pixel columns 0 and 1 and y terms for
+  // rows 0 and 1, then the sixteen sums
+  localparam int GU_W = GRAD_W + OFF_U_W;
+
+  logic signed [GU_W-1:0] grad_u_r[8];
+  logic signed [GU_W-1:0] grad_v_r[8];
+  logic signed [ZOFF_W-1:0] z_offset_r[QUAD_SAMPLES];
+  logic signed [ZOFF_W-1:0] z_offset_out_r[QUAD_SAMPLES];
+
+  always_ff @(posedge i_clk) begin
+    if (adv) begin
+      for (int c = 0; c < 2; c++) begin
+        for (int k = 0; k < SAMPLES; k++) begin
+          grad_u_r[4*c+k] <= GU_W'(grad_x_r[ST_GRAD]) * GU_W'(16 * c + int'(SAMPLE_X[k]));
+          grad_v_r[4*c+k] <= GU_W'(grad_y_r[ST_GRAD]) * GU_W'(16 * c + int'(SAMPLE_Y[k]));
+        end
+      end
+      for (int p = 0; p < 4; p++) begin
+        for (int k = 0; k < SAMPLES; k++) begin
+          z_offset_r[4*p+k] <= (ZOFF_W'(grad_u_r[4*(p%2)+k]) + ZOFF_W'(grad_v_r[4*(p/2)+k])) <<< 4;
+        end
+      end
+      z_offset_out_r <= z_offset_r;
+    end
+  end
+
+  // ==========================================================================
+  // Edges at the tile origin
+  // ==========================================================================
+
+  localparam int ST_EDGE = ST_GRAD;
+
+  logic signed [DIFF_W-1:0] edx_r[3];
+  logic signed [DIFF_W-1:0] edy_r[3];
+  logic signed [DIFF_W-1:0] erx_r[3];
+  logic signed [DIFF_W-1:0] ery_r[3];
+
+  always_ff @(posedge i_clk) begin
+    if (adv) begin
+      for (int k = 0; k < 3; k++) begin
+        edx_r[k] <= vdiff(carry_r[ST_EDGE-1].x[(k+1)%3], carry_r[ST_EDGE-1].x[k]);
+        edy_r[k] <= vdiff(carry_r[ST_EDGE-1].y[(k+1)%3], carry_r[ST_EDGE-1].y[k]);
+        erx_r[k] <= vdiff(tile_origin(carry_r[ST_EDGE-1].info.tile.x), carry_r[ST_EDGE-1].x[k]);
+        ery_r[k] <= vdiff(tile_origin(carry_r[ST_EDGE-1].info.tile.y), carry_r[ST_EDGE-1].y[k]);
+      end
+    end
+  end
+
+  logic signed [2*DIFF_W-1:0] edge_a[3];
+  logic signed [2*DIFF_W-1:0] edge_b[3];
+
+  for (genvar k = 0; k < 3; k++) begin : g_edge_mul
+    hy_setup_mul #(
+        .A_W(DIFF_W),
+        .B_W(DIFF_W)
+    ) u_mul_ea (
+        .i_clk(i_clk),
+        .i_en (adv),
+        .i_a  (edx_r[k]),
+        .i_b  (ery_r[k]),
+        .o_p  (edge_a[k])
+    );
+
+    hy_setup_mul #(
+        .A_W(DIFF_W),
+        .B_W(DIFF_W)
+    ) u_mul_eb (
+        .i_clk(i_clk),
+        .i_en (adv),
+        .i_a  (edy_r[k]),
+        .i_b  (erx_r[k]),
+        .o_p  (edge_b[k])
+    );
+  end
+
+  // Steps and fill rule for the edge as it runs after the swap, which
+  // reverses every edge and negates its function
+  logic signed [STEP_W-1:0] step_x_r[3];
+  logic signed [STEP_W-1:0] step_y_r[3];
+  logic                     bias_r  [3];
+
+  always_ff @(posedge i_clk) begin
+    if (adv) begin
+      for (int k = 0; k < 3; k++) begin
+        logic signed [DIFF_W-1:0] sdx;
+        logic signed [DIFF_W-1:0] sdy;
+        sdx = vdiff(carry_r[ST_GPROD-1].x[(k+1)%3], carry_r[ST_GPROD-1].x[k]);
+        sdy = vdiff(carry_r[ST_GPROD-1].y[(k+1)%3], carry_r[ST_GPROD-1].y[k]);
+        if (swap_r[ST_GPROD-1]) begin
+          sdx = vdiff(carry_r[ST_GPROD-1].x[k], carry_r[ST_GPROD-1].x[(k+1)%3]);
+          sdy = vdiff(carry_r[ST_GPROD-1].y[k], carry_r[ST_GPROD-1].y[(k+1)%3]);
+        end
+        step_x_r[k] <= -(STEP_W'(sdy) <<< 4);
+        step_y_r[k] <= STEP_W'(sdx) <<< 4;
+        bias_r[k]   <= !((sdy == '0 && sdx > 0) || sdy < 0);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Bounding box
+  // ==========================================================================
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [  VTX_W-1:0] box_x0_r;
+  logic [  VTX_W-1:0] box_x1_r;
+  logic [  VTX_W-1:0] box_y0_r;
+  logic [  VTX_W-1:0] box_y1_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [DEPTH_W-1:0] zmin_r;
+  logic [DEPTH_W-1:0] zmax_r;
+
+  function automatic logic [VTX_W-1:0] min3(logic [2:0][VTX_W-1:0] v);
+    logic [VTX_W-1:0] m;
+    m = (v[1] < v[0]) ? v[1] : v[0];
+    return (v[2] < m) ? v[2] : m;
+  endfunction
+
+  function automatic logic [VTX_W-1:0] max3(logic [2:0][VTX_W-1:0] v);
+    logic [VTX_W-1:0] m;
+    m = (v[1] > v[0]) ? v[1] : v[0];
+    return (v[2] > m) ? v[2] : m;
+  endfunction
+
+  function automatic logic [DEPTH_W-1:0] zmin3(logic [2:0][DEPTH_W-1:0] v);
+    logic [DEPTH_W-1:0] m;
+    m = (v[1] < v[0]) ? v[1] : v[0];
+    return (v[2] < m) ? v[2] : m;
+  endfunction
+
+  function automatic logic [DEPTH_W-1:0] zmax3(logic [2:0][DEPTH_W-1:0] v);
+    logic [DEPTH_W-1:0] m;
+    m = (v[1] > v[0]) ? v[1] : v[0];
+    return (v[2] > m) ? v[2] : m;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (adv) begin
+      box_x0_r <= min3(carry_r[ST_GPROD-1].x);
+      box_x1_r <= max3(carry_r[ST_GPROD-1].x);
+      box_y0_r <= min3(carry_r[ST_GPROD-1].y);
+      box_y1_r <= max3(carry_r[ST_GPROD-1].y);
+      zmin_r   <= zmin3(carry_r[ST_GPROD-1].z);
+      zmax_r   <= zmax3(carry_r[ST_GPROD-1].z);
+    end
+  end
+
+  // Pixel range clipped to the tile and the render target
+  logic [PX_W-1:0] tile_px0;
+  logic [PX_W-1:0] tile_py0;
+  logic [PX_W-1:0] clip_x0;
+  logic [PX_W-1:0] clip_x1;
+  logic [PX_W-1:0] clip_y0;
+  logic [PX_W-1:0] clip_y1;
+  logic [PX_W-1:0] last_x;
+  logic [PX_W-1:0] last_y;
+  logic            box_empty;
+
+  always_comb begin
+    tile_px0 = PX_W'({carry_r[ST_GPROD].info.tile.x, {TILE_LOG2{1'b0}}});
+    tile_py0 = PX_W'({carry_r[ST_GPROD].info.tile.y, {TILE_LOG2{1'b0}}});
+    last_x   = tile_px0 + PX_W'(TILE_PX - 1);
+    last_y   = tile_py0 + PX_W'(TILE_PX - 1);
+    if (PX_W'(i_desc.width - 1'b1) < last_x) begin
+      last_x = PX_W'(i_desc.width - 1'b1);
+    end
+    if (PX_W'(i_desc.height - 1'b1) < last_y) begin
+      last_y = PX_W'(i_desc.height - 1'b1);
+    end
+    clip_x0   = (box_x0_r[VTX_W-1:COORD_FRAC] > tile_px0) ? box_x0_r[VTX_W-1:COORD_FRAC] : tile_px0;
+    clip_y0   = (box_y0_r[VTX_W-1:COORD_FRAC] > tile_py0) ? box_y0_r[VTX_W-1:COORD_FRAC] : tile_py0;
+    clip_x1   = (box_x1_r[VTX_W-1:COORD_FRAC] < last_x) ? box_x1_r[VTX_W-1:COORD_FRAC] : last_x;
+    clip_y1   = (box_y1_r[VTX_W-1:COORD_FRAC] < last_y) ? box_y1_r[VTX_W-1:COORD_FRAC] : last_y;
+    box_empty = (clip_x0 > clip_x1) || (clip_y0 > clip_y1);
+  end
+
+  // ==========================================================================
+  // Output
+  // ==========================================================================
+
+  localparam int CORNER_TERM_W = STEP_W + 7;
+
+  function automatic logic signed [CORNER_W-1:0] corner_term(logic signed [STEP_W-1:0] step);
+    return (step > 0) ? CORNER_W'(CORNER_TERM_W'(step) * CORNER_TERM_W'(SUB_SPAN))
+                      : CORNER_W'(CORNER_TERM_W'(step) * CORNER_TERM_W'(SUB_BASE));
+  endfunction
+
+  hy_setup_t setup_nxt;
+  hy_setup_t setup_r;
+
+  always_comb begin
+    setup_nxt.kind_end   = carry_r[ST_GPROD].kind_end;
+    setup_nxt.tile_first = carry_r[ST_GPROD].tile_first;
+    setup_nxt.info       = carry_r[ST_GPROD].info;
+    setup_nxt.state      = carry_r[ST_GPROD].state;
+    setup_nxt.back       = !swap_r[ST_GPROD] && !zero_r[ST_GPROD];
+    setup_nxt.rec_off    = carry_r[ST_GPROD].rec_off;
+    setup_nxt.empty      = carry_r[ST_GPROD].kind_end || zero_r[ST_GPROD] || box_empty;
+
+    for (int k = 0; k < 3; k++) begin
+      logic signed [EDGE_W-1:0] term_a;
+      logic signed [EDGE_W-1:0] term_b;
+      term_a                   = swap_r[ST_GPROD] ? EDGE_W'(edge_b[k]) : EDGE_W'(edge_a[k]);
+      term_b                   = swap_r[ST_GPROD] ? EDGE_W'(edge_a[k]) : EDGE_W'(edge_b[k]);
+      setup_nxt.edge_origin[k] = term_a - term_b - EDGE_W'(bias_r[k]);
+      setup_nxt.step_x[k]      = step_x_r[k];
+      setup_nxt.step_y[k]      = step_y_r[k];
+      setup_nxt.corner_sub[k]  = corner_term(step_x_r[k]) + corner_term(step_y_r[k]);
+    end
+
+    setup_nxt.z_origin = ZPLANE_W'({carry_r[ST_GPROD].z[0], 16'h8000}) + ZPLANE_W'(gx_rx) + ZPLANE_W'(gy_ry);
+    setup_nxt.grad_x = grad_x_r[ST_GPROD];
+    setup_nxt.grad_y = grad_y_r[ST_GPROD];
+    for (int s = 0; s < QUAD_SAMPLES; s++) begin
+      setup_nxt.z_offset[s] = z_offset_out_r[s];
+    end
+    setup_nxt.zmin   = zmin_r;
+    setup_nxt.zmax   = zmax_r;
+    setup_nxt.px_min = TILE_LOG2'(clip_x0 - tile_px0);
+    setup_nxt.px_max = TILE_LOG2'(clip_x1 - tile_px0);
+    setup_nxt.py_min = TILE_LOG2'(clip_y0 - tile_py0);
+    setup_nxt.py_max = TILE_LOG2'(clip_y1 - tile_py0);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (adv) begin
+      setup_r <= setup_nxt;
+    end
+  end
+
+  assign o_setup_valid = valid_r[ST_OUT];
+  assign o_setup       = setup_r;
+
+`ifndef SYNTHESIS
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  property p_setup_hold;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (o_setup_valid && !i_setup_ready) |=> (o_setup_valid && $stable(
+        o_setup
+    ));
+  endproperty
+  assert property (p_setup_hold);
+
+  property p_work_ready_follows;
+    @(posedge i_clk) disable iff (!i_rst_n) (o_setup_valid && !i_setup_ready) |-> !o_work_ready;
+  endproperty
+  assert property (p_work_ready_follows);
+
+  property p_recip_range;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (valid_r[ST_R2] && !zero_r[ST_R2]) |-> (recip2_r > RECIP_W'(1 << 22));
+  endproperty
+  assert property (p_recip_range)
+  else $error("reciprocal %0d out of range for mantissa %0d", recip2_r, mant_r[ST_R2]);
+`endif
+
+endmodule
