@@ -514,7 +514,8 @@ Code  Equation          Result
 4     MAX               ``max(s, d)``
 ====  ================  ==========================================
 
-The factors are given in the following table. ``As``, ``Ad`` and ``Ac`` are
+Equation codes 5 to 7 act as ADD. The factors are given in the following
+table, and factor code 15 acts as ZERO. ``As``, ``Ad`` and ``Ac`` are
 the source, destination and constant alpha and ``C`` the constant color, at
 the width of the channel being blended.
 

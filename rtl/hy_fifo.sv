@@ -2,8 +2,8 @@
 // hy_fifo.sv : synchronous valid-ready FIFO
 // ============================================================================
 
-// Output is taken straight from the storage, so a write is visible one
-// clock later. Storage is flops below 4,096 bits and a hy_ram_1r1w above.
+// Output is taken straight from the flop storage, so a write is visible
+// one clock later. Deep or wide queues belong in a hy_ram_1r1w instead.
 module hy_fifo #(
   parameter int WIDTH = 32,
   parameter int DEPTH = 4,

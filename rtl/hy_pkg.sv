@@ -422,6 +422,10 @@ package hy_pkg;
 
   typedef logic [QUAD_SAMPLES-1:0][31:0] hy_tm_data_t;
 
+  // Color readout moves LANES horizontally adjacent quads per access,
+  // starting at a quad whose x is a multiple of LANES
+  typedef hy_tm_data_t [LANES-1:0] hy_tm_group_t;
+
   typedef struct packed {
     logic [DEPTH_W-1:0] zmin;
     logic [DEPTH_W-1:0] zmax;

@@ -475,8 +475,8 @@ module hy_tbr_top
   logic        col_rd_valid;
   logic        col_rd_ready;
   hy_tm_addr_t col_rd_addr;
-  logic        col_rd_data_valid;
-  hy_tm_data_t col_rd_data;
+  logic         col_rd_data_valid;
+  hy_tm_group_t col_rd_data;
   logic        col_wr_valid;
   logic        col_wr_ready;
   hy_tm_addr_t col_wr_addr;

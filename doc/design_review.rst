@@ -1,0 +1,180 @@
+=====================
+Design Review Record
+=====================
+
+.. sectnum::
+
+The architecture was reviewed before design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it (operations
+that meet on the same state, full queues, errors and resets in mid-operation)
+and recomputed its budgets. A second review later worked further cases through
+the plan. Every finding that held is recorded below with its failing case,
+severity, the fix, and the test or run that covers it. Tests are named by
+their name in the top-level testbench (``tb_large`` and ``tb_small``) or by
+the make target that runs them. Where the covering test belongs to work not
+built yet, the row says so and the case stands in the known-issues list of the
+README.
+
+First review
+============
+
+The findings of the first review are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - A full-screen background binned only at group level is lost, because
+       the scheduler looks only at tile bits.
+     - High
+     - A tile has work when its tile bit or its group bit is set. The tile
+       header is read only when its bit is set.
+     - STATUS
+   * - DR-2
+     - Tags from one free list give both quads of a raster pair the same lane
+       half of the time, so the rate falls to about 1.5 quads per clock.
+     - High
+     - One free list per lane, and the tag's low bit is the lane.
+     - STATUS
+   * - DR-3
+     - Two returns on different lanes write one bank of the in-flight table.
+     - High
+     - A response returns on its request's lane and the payload table is
+       banked by lane.
+     - STATUS
+   * - DR-4
+     - Two quads with disjoint pixels at one position are picked together or
+       back to back, and the later write restores stale samples. Two picks in
+       one quad bank cap retirement at 1.75 quads per clock.
+     - High
+     - Lane 1's pick lies in another quad bank than lane 0's. The late depth
+       and blend pipelines forward or stall on a word in flight.
+     - STATUS
+   * - DR-5
+     - The coarse test of a block reads bounds that an earlier triangle's
+       quads have not yet widened, and rejects a visible triangle.
+     - High
+     - A per-block count of pending triangles, and the coarse test is skipped
+       while it or the late count is nonzero.
+     - STATUS
+   * - DR-6
+     - A tightening by an earlier triangle drops a later triangle's widening,
+       so an EQUAL color pass is rejected.
+     - Medium
+     - Tightening only when no other triangle's quad entered the block since
+       the tightening triangle's first quad there.
+     - STATUS
+   * - DR-7
+     - Exhaustion found after later entries were accepted loses them.
+     - High
+     - In-order heap reservation at the queue input; a refused entry is held
+       by the binner.
+     - STATUS
+   * - DR-8
+     - A dropped link write leaves a backward link and the scheduler loops.
+     - High
+     - A link must point above the current chunk and not past the tail.
+     - STATUS
+   * - DR-9
+     - A tile's end signalled at dispatch of its last triangle lets blocks
+       resolve before their quads land.
+     - High
+     - An in-band end token, and block counts raised at tag reservation and
+       lowered at retirement or release.
+     - STATUS
+   * - DR-10
+     - Write combining overwrites entries written before an eviction.
+     - High
+     - A valid bit per word, strobes equal to the mask, a beat full only when
+       every word is valid.
+     - STATUS
+   * - DR-11
+     - Two tile buffers cannot hide a 16x16 tile's drain in the small build.
+     - High
+     - Three tile buffers in the small build, claimed at the first quad.
+     - STATUS
+   * - DR-12
+     - Walking every sub-block is too slow for small triangles.
+     - High
+     - Sub-block corner tests at the block stage and a short paired queue.
+     - STATUS
+   * - DR-13
+     - Early kills and tile gaps eat the throughput margin.
+     - Medium
+     - The throughput workload kills no quad, the random-order rate is
+       reported beside it, and tiles follow without draining.
+     - STATUS
+   * - DR-14
+     - A two-tile sliver in a 2x2 tile box takes two clocks.
+     - Medium
+     - A 2x2 candidate window per clock and four list-manager banks.
+     - STATUS
+   * - DR-15
+     - The write port bounds top-level binning at 0.8 (large) and 0.4 (small)
+       triangles per clock.
+     - Medium
+     - None in the architecture. The binner's own rate is the target and the
+       top-level rate is reported beside it.
+     - STATUS
+
+Second review
+=============
+
+The cases of the second review that held for the plan are listed in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-16
+     - Quads of a run-ahead tile reserve tags in a buffer that is still
+       draining, raise its block counts, and the block never reaches zero.
+     - High
+     - The buffer is claimed before tag reservation. A tile's first quad
+       waits ahead of reservation until its buffer is free.
+     - STATUS
+   * - DR-17
+     - The coarse test of a new tile reads the bounds left by the previous
+       tile in the same buffer, before the claim resets them.
+     - High
+     - Coarse rejection is off for a tile until its buffer is claimed and
+       its bounds are reset (live flag and tile sequence number).
+     - STATUS
+   * - DR-18
+     - A depth-writing shader's triangle is coarse-rejected on its
+       interpolated depth.
+     - High
+     - The coarse test is skipped when the state has shader_writes_depth.
+     - STATUS
+   * - DR-19
+     - Writing render states for a queued frame changes the frame being
+       rendered.
+     - High
+     - Render states are captured with the descriptor at the push.
+     - STATUS
+   * - DR-20
+     - Tiles with no work are left out of the requested depth-stencil store.
+     - Medium
+     - Clear-only tiles also write CLEAR_DS to every sample when STORE_DS is
+       set.
+     - STATUS
+   * - DR-21
+     - A block accepted without a covered quad leaks its pending count, so the
+       coarse test stays off, and a wrapping count could reject a visible
+       triangle.
+     - Medium
+     - The rasterizer lowers the count itself when an accepted block yields
+       no quad.
+     - STATUS
