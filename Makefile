@@ -23,7 +23,7 @@ all: lint test elab
 
 lint: $(addprefix lint-,$(BUILDS))
 
-lint-%:
+$(addprefix lint-,$(BUILDS)): lint-%:
 	$(VERILATOR) $(VLT_FLAGS) -f rtl/hy_$*.f
 	$(SLANG) -f rtl/hy_$*.f --top hy_tbr_top -q
 
@@ -33,7 +33,7 @@ lint-%:
 
 elab: $(addprefix elab-,$(BUILDS))
 
-elab-%:
+$(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp BUILD_F=rtl/hy_$*.f $(YOSYS) -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl
 

@@ -254,6 +254,12 @@ pointer is reset at the start of every pass. The block never writes outside
 the heap. The minimum heap size is 192 bytes (one record chunk and two list
 chunks), the most that one accepted binner beat can need.
 
+Each binner beat carries a triangle's record, up to two entries, or both. A
+beat is refused, and the heap is exhausted, when the chunks allocated so far
+in the pass, plus one for each entry of the beat, plus one when its record
+starts a new record chunk, would exceed HEAP_SIZE/64. Up to two chunks can
+therefore stay unused at the end of a pass.
+
 A record chunk holds two 32-byte triangle records at offsets 0 and 32. A
 record is the stream beat's bits 223:0 with the sequence number in bits
 255:224. The first record of a pair allocates the chunk, and the second record
@@ -596,7 +602,10 @@ surface and, when STORE_DS is set, its depth-stencil is stored.
 Ordering and shared resources
 =============================
 
-The outcome where two requests meet is given in the following table.
+The outcome where two requests meet is given in the following table. A
+read covers whole bus beats, and only the bytes whose data the block uses are
+protected from outstanding writes. A header refill, for example, may read a
+beat while the neighboring header in that beat is being written.
 
 ===============================================  ===================================================
 Meeting                                          Outcome
@@ -605,7 +614,7 @@ Two quads on one sample                          As if processed in submission o
 Quads of one triangle                            Never overlap
 Shader responses                                 Any order, on the request's lane
 Two writes to one byte                           Never outstanding together
-A read of bytes with a write outstanding         Never issued
+A read of used bytes with a write outstanding    Never issued
 Writes to different tiles or surfaces            Order is free
 Reads of lists and records                       Order is free; data is used in submission order
 Two frames                                       Strictly one after the other
