@@ -43,7 +43,7 @@ module hy_raster
   logic      [    SLOT_W-1:0] slot_rd_r;
   logic      [SLOT_CNT_W-1:0] slot_count_r;
   logic                       slot_take;
-  logic                       slot_free;
+  logic      [    FREE_W-1:0] slot_free;
 
   assign slot_take = i_setup_valid && o_setup_ready;
 
@@ -56,9 +56,7 @@ module hy_raster
       if (slot_take) begin
         slot_wr_r <= slot_wr_r + 1'b1;
       end
-      if (slot_free) begin
-        slot_rd_r <= slot_rd_r + 1'b1;
-      end
+      slot_rd_r <= slot_rd_r + SLOT_W'(slot_free);
       slot_count_r <= slot_count_r + SLOT_CNT_W'(slot_take) - SLOT_CNT_W'(slot_free);
     end
   end
@@ -175,7 +173,7 @@ module hy_raster
   assert property (p_setup_ready_in_reset);
 
   property p_slot_no_underflow;
-    @(posedge i_clk) disable iff (!i_rst_n) slot_free |-> (slot_count_r != '0);
+    @(posedge i_clk) disable iff (!i_rst_n) SLOT_CNT_W'(slot_free) <= slot_count_r;
   endproperty
   assert property (p_slot_no_underflow);
 `endif

@@ -1,5 +1,5 @@
 // ============================================================================
-// hy_raster_eval.sv : sub-block coverage and quad depth bases
+// hy_raster_eval.sv : candidate quad coverage and depth bases
 // ============================================================================
 
 module hy_raster_eval
@@ -25,54 +25,60 @@ module hy_raster_eval
 
   localparam int TM_W = STEP_W + QUAD_W + 2;
   localparam int GQ_W = GRAD_W + QUAD_W + 1;
+  localparam int LD_W = STEP_W + 3;
+  localparam int LZ_W = GRAD_W + 3;
   localparam int OFF_W = STEP_W + 7;
   localparam int SUM_W = EDGE_W + 2;
-  localparam int COLS = 4;
+  localparam int LANE_SEL_W = $clog2(BLOCK_QUADS);
+  localparam int RANK_W = $clog2(BLOCK_QUADS + 1);
 
   localparam logic signed [EDGE_SAT_W-1:0] EDGE_CLAMP = EDGE_SAT_W'(64'sd1 <<< 33);
   localparam logic signed [ZQ_W-1:0] ZQ_MAX = ZQ_W'((64'sd1 <<< (ZQ_W - 1)) - 1);
   localparam logic signed [ZQ_W-1:0] ZQ_MIN = ZQ_W'(-(64'sd1 <<< (ZQ_W - 1)));
 
   typedef struct packed {
-    logic [SLOT_W-1:0]      slot;
-    logic [QUAD_W-1:0]      qx0;
-    logic [QUAD_W-1:0]      qy0;
-    logic                   marker;
-    logic                   blk_end;
-    logic                   tri_end;
-    logic [BLOCK_IDX_W-1:0] blk;
+    logic [SLOT_W-1:0]                      slot;
+    logic [BLOCK_W-1:0]                     bx;
+    logic [BLOCK_W-1:0]                     by;
+    logic [PIECE_QUADS-1:0]                 lane_valid;
+    logic [PIECE_QUADS-1:0][LANE_SEL_W-1:0] lane_quad;
+    logic                                   blk_end;
+    logic                                   tri_end;
   } piece_pos_t;
 
-  logic adv;
-
-  assign adv = i_piece_ready;
+  logic                         adv;
 
   // ==========================================================================
   // Piece walk
   // ==========================================================================
 
-  logic             p0_valid_r;
-  hy_rblock_t       p0_r;
-  logic       [3:0] p0_rem_r;
-  logic             p0_half_r;
-  logic       [1:0] sub;
-  logic             marker;
-  logic             sub_done;
-  logic             blk_done;
-  piece_pos_t       piece_pos;
+  // Up to PIECE_QUADS candidate quads of the block per clock, lowest first
+  logic                         p0_valid_r;
+  hy_rblock_t                   p0_r;
+  logic       [BLOCK_QUADS-1:0] p0_rem_r;
+  logic       [BLOCK_QUADS-1:0] taken;
+  logic                         blk_done;
+  piece_pos_t                   piece_pos;
 
   always_comb begin
-    sub = 2'd0;
-    for (int q = 3; q >= 0; q--) begin
-      if (p0_rem_r[q]) begin
-        sub = 2'(q);
+    logic [RANK_W-1:0] rank;
+    rank                 = '0;
+    taken                = '0;
+    piece_pos.lane_valid = '0;
+    piece_pos.lane_quad  = '0;
+    for (int q = 0; q < BLOCK_QUADS; q++) begin
+      for (int l = 0; l < PIECE_QUADS; l++) begin
+        if (p0_rem_r[q] && rank == RANK_W'(l)) begin
+          piece_pos.lane_valid[l] = 1'b1;
+          piece_pos.lane_quad[l]  = LANE_SEL_W'(q);
+          taken[q]                = 1'b1;
+        end
       end
+      rank = rank + RANK_W'(p0_rem_r[q]);
     end
   end
 
-  assign marker = (p0_r.sub_mask == '0);
-  assign sub_done = (HALVES == 1) || p0_half_r;
-  assign blk_done = marker || (sub_done && ((p0_rem_r & ~(4'b0001 << sub)) == '0));
+  assign blk_done = ((p0_rem_r & ~taken) == '0);
 
   assign o_blk_ready = i_rst_n && (!p0_valid_r || (adv && blk_done));
 
@@ -86,26 +92,18 @@ module hy_raster_eval
 
   always_ff @(posedge i_clk) begin
     if (o_blk_ready) begin
-      p0_r      <= i_blk;
-      p0_rem_r  <= i_blk.sub_mask;
-      p0_half_r <= 1'b0;
+      p0_r     <= i_blk;
+      p0_rem_r <= i_blk.quad_mask;
     end else if (adv && p0_valid_r) begin
-      if (sub_done) begin
-        p0_rem_r[sub] <= 1'b0;
-      end
-      p0_half_r <= !sub_done;
+      p0_rem_r <= p0_rem_r & ~taken;
     end
   end
 
-  always_comb begin
-    piece_pos.slot    = p0_r.slot;
-    piece_pos.qx0     = {p0_r.bx, sub[0], 1'b0};
-    piece_pos.qy0     = {p0_r.by, sub[1], (HALVES == 2) ? p0_half_r : 1'b0};
-    piece_pos.marker  = marker;
-    piece_pos.blk_end = blk_done && !marker;
-    piece_pos.tri_end = blk_done && p0_r.tri_end;
-    piece_pos.blk     = {p0_r.by, p0_r.bx};
-  end
+  assign piece_pos.slot    = p0_r.slot;
+  assign piece_pos.bx      = p0_r.bx;
+  assign piece_pos.by      = p0_r.by;
+  assign piece_pos.blk_end = blk_done && (p0_r.quad_mask != '0);
+  assign piece_pos.tri_end = blk_done && p0_r.tri_end;
 
   // ==========================================================================
   // Stage 1, piece origin
@@ -134,19 +132,26 @@ module hy_raster_eval
   assign tri_e1 = i_table[e1_r.slot];
 
   // ==========================================================================
-  // Stage 2, origin products and sample offsets
+  // Stage 2, block products, lane offsets and sample offsets
   // ==========================================================================
 
-  logic                    e2_valid_r;
-  piece_pos_t              e2_r;
-  logic signed [ TM_W-1:0] e2_tm_r    [3];
-  logic signed [ GQ_W-1:0] e2_gxq_r;
-  logic signed [ GQ_W-1:0] e2_gyq_r;
-  logic signed [OFF_W-1:0] e2_ox_r    [3] [      COLS][SAMPLES];
-  logic signed [OFF_W-1:0] e2_oy_r    [3] [PIECE_ROWS][SAMPLES];
+  logic                     e2_valid_r;
+  piece_pos_t               e2_r;
+  logic signed [  TM_W-1:0] e2_tm_r    [          3];
+  logic signed [  GQ_W-1:0] e2_gxq_r;
+  logic signed [  GQ_W-1:0] e2_gyq_r;
+  logic signed [  LD_W-1:0] e2_ld_r    [PIECE_QUADS] [3];
+  logic signed [  LZ_W-1:0] e2_lz_r    [PIECE_QUADS];
+  logic signed [ OFF_W-1:0] e2_ox_r    [          3] [2] [SAMPLES];
+  logic signed [ OFF_W-1:0] e2_oy_r    [          3] [2] [SAMPLES];
+  logic        [QUAD_W-1:0] blk_qx;
+  logic        [QUAD_W-1:0] blk_qy;
   /* verilator lint_off UNUSEDSIGNAL */
-  hy_setup_t               tri_e2;
+  hy_setup_t                tri_e2;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  assign blk_qx = {e1_r.bx, 2'b00};
+  assign blk_qy = {e1_r.by, 2'b00};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -159,26 +164,45 @@ module hy_raster_eval
   always_ff @(posedge i_clk) begin
     if (adv) begin
       e2_r     <= e1_r;
-      e2_gxq_r <= GQ_W'($signed(tri_e1.grad_x)) * GQ_W'($signed({1'b0, e1_r.qx0}));
-      e2_gyq_r <= GQ_W'($signed(tri_e1.grad_y)) * GQ_W'($signed({1'b0, e1_r.qy0}));
+      e2_gxq_r <= GQ_W'($signed(tri_e1.grad_x)) * GQ_W'($signed({1'b0, blk_qx}));
+      e2_gyq_r <= GQ_W'($signed(tri_e1.grad_y)) * GQ_W'($signed({1'b0, blk_qy}));
+      for (int l = 0; l < PIECE_QUADS; l++) begin
+        logic [1:0] dx;
+        logic [1:0] dy;
+        dx = e1_r.lane_quad[l][1:0];
+        dy = e1_r.lane_quad[l][3:2];
+        e2_lz_r[l] <= LZ_W'($signed(
+            tri_e1.grad_x
+        )) * LZ_W'($signed(
+            {1'b0, dx}
+        )) + LZ_W'($signed(
+            tri_e1.grad_y
+        )) * LZ_W'($signed(
+            {1'b0, dy}
+        ));
+        for (int k = 0; k < 3; k++) begin
+          e2_ld_r[l][k] <= LD_W'($signed(tri_e1.step_x[k])) * LD_W'($signed({1'b0, dx})) +
+              LD_W'($signed(tri_e1.step_y[k])) * LD_W'($signed({1'b0, dy}));
+        end
+      end
       for (int k = 0; k < 3; k++) begin
         e2_tm_r[k] <= TM_W'($signed(
             tri_e1.step_x[k]
         )) * TM_W'($signed(
-            {1'b0, e1_r.qx0}
+            {1'b0, blk_qx}
         )) + TM_W'($signed(
             tri_e1.step_y[k]
         )) * TM_W'($signed(
-            {1'b0, e1_r.qy0}
+            {1'b0, blk_qy}
         ));
         for (int s = 0; s < SAMPLES; s++) begin
-          for (int c = 0; c < COLS; c++) begin
-            e2_ox_r[k][c][s] <= OFF_W'($signed(tri_e1.step_x[k])) *
-                OFF_W'(16 * c + int'(SAMPLE_X[s]));
-          end
-          for (int r = 0; r < PIECE_ROWS; r++) begin
-            e2_oy_r[k][r][s] <= OFF_W'($signed(tri_e1.step_y[k])) *
-                OFF_W'(16 * r + int'(SAMPLE_Y[s]));
+          for (int c = 0; c < 2; c++) begin
+            e2_ox_r[k][c][s] <= OFF_W'($signed(
+                tri_e1.step_x[k]
+            )) * OFF_W'(16 * c + int'(SAMPLE_X[s]));
+            e2_oy_r[k][c][s] <= OFF_W'($signed(
+                tri_e1.step_y[k]
+            )) * OFF_W'(16 * c + int'(SAMPLE_Y[s]));
           end
         end
       end
@@ -188,17 +212,19 @@ module hy_raster_eval
   assign tri_e2 = i_table[e2_r.slot];
 
   // ==========================================================================
-  // Stage 3, piece origin values
+  // Stage 3, block origin values
   // ==========================================================================
 
-  // The edge value is clamped to +-2^33 because no sample of a piece lies
-  // more than 2^32 away from its origin, so the sign of every sample holds.
+  // The edge value is clamped to +-2^33 because no sample of a block lies
+  // more than 2^33 from its origin, so the sign of every sample holds.
   logic                         e3_valid_r;
   piece_pos_t                   e3_r;
-  logic signed [EDGE_SAT_W-1:0] e3_es_r    [3];
+  logic signed [EDGE_SAT_W-1:0] e3_es_r    [          3];
   logic signed [  ZPLANE_W-1:0] e3_zp_r;
-  logic signed [     OFF_W-1:0] e3_ox_r    [3] [      COLS][SAMPLES];
-  logic signed [     OFF_W-1:0] e3_oy_r    [3] [PIECE_ROWS][SAMPLES];
+  logic signed [      LD_W-1:0] e3_ld_r    [PIECE_QUADS] [3];
+  logic signed [      LZ_W-1:0] e3_lz_r    [PIECE_QUADS];
+  logic signed [     OFF_W-1:0] e3_ox_r    [          3] [2] [SAMPLES];
+  logic signed [     OFF_W-1:0] e3_oy_r    [          3] [2] [SAMPLES];
   /* verilator lint_off UNUSEDSIGNAL */
   hy_setup_t                    tri_e3;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -216,6 +242,8 @@ module hy_raster_eval
       e3_r    <= e2_r;
       e3_ox_r <= e2_ox_r;
       e3_oy_r <= e2_oy_r;
+      e3_ld_r <= e2_ld_r;
+      e3_lz_r <= e2_lz_r;
       for (int k = 0; k < 3; k++) begin
         logic signed [SUM_W-1:0] origin;
         origin = SUM_W'($signed(tri_e2.edge_origin[k])) + (SUM_W'(e2_tm_r[k]) <<< 5);
@@ -234,13 +262,13 @@ module hy_raster_eval
   assign tri_e3 = i_table[e3_r.slot];
 
   // ==========================================================================
-  // Stage 4, row values and quad bases
+  // Stage 4, row values and quad depth bases
   // ==========================================================================
 
   logic                         e4_valid_r;
   piece_pos_t                   e4_r;
-  logic signed [EDGE_SAT_W-1:0] e4_row_r   [          3] [PIECE_ROWS][SAMPLES];
-  logic signed [     OFF_W-1:0] e4_ox_r    [          3] [      COLS][SAMPLES];
+  logic signed [EDGE_SAT_W-1:0] e4_row_r   [PIECE_QUADS] [3][      2] [SAMPLES];
+  logic signed [     OFF_W-1:0] e4_ox_r    [          3] [2][SAMPLES];
   logic signed [      ZQ_W-1:0] e4_zq_r    [PIECE_QUADS];
   /* verilator lint_off UNUSEDSIGNAL */
   hy_setup_t                    tri_e4;
@@ -258,28 +286,23 @@ module hy_raster_eval
     if (adv) begin
       e4_r    <= e3_r;
       e4_ox_r <= e3_ox_r;
-      for (int k = 0; k < 3; k++) begin
-        for (int r = 0; r < PIECE_ROWS; r++) begin
-          for (int s = 0; s < SAMPLES; s++) begin
-            e4_row_r[k][r][s] <= e3_es_r[k] + EDGE_SAT_W'(e3_oy_r[k][r][s]);
+      for (int l = 0; l < PIECE_QUADS; l++) begin
+        logic signed [ZPLANE_W-1:0] base;
+        for (int k = 0; k < 3; k++) begin
+          for (int r = 0; r < 2; r++) begin
+            for (int s = 0; s < SAMPLES; s++) begin
+              e4_row_r[l][k][r][s] <= e3_es_r[k] + (EDGE_SAT_W'(e3_ld_r[l][k]) <<< 5) +
+                  EDGE_SAT_W'(e3_oy_r[k][r][s]);
+            end
           end
         end
-      end
-      for (int q = 0; q < PIECE_QUADS; q++) begin
-        logic signed [ZPLANE_W-1:0] base;
-        base = e3_zp_r;
-        if (q % 2 == 1) begin
-          base = base + (ZPLANE_W'($signed(tri_e3.grad_x)) <<< 9);
-        end
-        if (q / 2 == 1) begin
-          base = base + (ZPLANE_W'($signed(tri_e3.grad_y)) <<< 9);
-        end
+        base = e3_zp_r + (ZPLANE_W'(e3_lz_r[l]) <<< 9);
         if (base > ZPLANE_W'(ZQ_MAX)) begin
-          e4_zq_r[q] <= ZQ_MAX;
+          e4_zq_r[l] <= ZQ_MAX;
         end else if (base < ZPLANE_W'(ZQ_MIN)) begin
-          e4_zq_r[q] <= ZQ_MIN;
+          e4_zq_r[l] <= ZQ_MIN;
         end else begin
-          e4_zq_r[q] <= base[ZQ_W-1:0];
+          e4_zq_r[l] <= base[ZQ_W-1:0];
         end
       end
     end
@@ -292,7 +315,10 @@ module hy_raster_eval
   // ==========================================================================
 
   logic                   e5_valid_r;
+  // Lane valids are folded into the coverage
+  /* verilator lint_off UNUSEDSIGNAL */
   piece_pos_t             e5_r;
+  /* verilator lint_on UNUSEDSIGNAL */
   hy_cov_t                e5_cov_r   [PIECE_QUADS];
   logic signed [ZQ_W-1:0] e5_zq_r    [PIECE_QUADS];
   hy_cov_t                cov        [PIECE_QUADS];
@@ -301,28 +327,22 @@ module hy_raster_eval
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    for (int q = 0; q < PIECE_QUADS; q++) begin
+    for (int l = 0; l < PIECE_QUADS; l++) begin
       for (int p = 0; p < 4; p++) begin
         logic [TILE_LOG2-1:0] px;
         logic [TILE_LOG2-1:0] py;
         logic                 pixel_in;
-        /* verilator lint_off UNUSEDSIGNAL */
-        int                   col;
-        int                   row;
-        /* verilator lint_on UNUSEDSIGNAL */
-        col = 2 * (q % 2) + (p % 2);
-        row = 2 * (q / 2) + (p / 2);
-        px = TILE_LOG2'({e4_r.qx0, 1'b0}) + TILE_LOG2'(col);
-        py = TILE_LOG2'({e4_r.qy0, 1'b0}) + TILE_LOG2'(row);
-        pixel_in = !e4_r.marker && (px >= tri_e4.px_min) && (px <= tri_e4.px_max) &&
+        px = {e4_r.bx, e4_r.lane_quad[l][1:0], 1'(p % 2)};
+        py = {e4_r.by, e4_r.lane_quad[l][3:2], 1'(p / 2)};
+        pixel_in = e4_r.lane_valid[l] && (px >= tri_e4.px_min) && (px <= tri_e4.px_max) &&
                    (py >= tri_e4.py_min) && (py <= tri_e4.py_max);
         for (int s = 0; s < SAMPLES; s++) begin
-          cov[q][4*p+s] = pixel_in;
+          cov[l][4*p+s] = pixel_in;
           for (int k = 0; k < 3; k++) begin
             logic signed [EDGE_SAT_W-1:0] value;
-            value = e4_row_r[k][row][s] + EDGE_SAT_W'(e4_ox_r[k][col][s]);
+            value = e4_row_r[l][k][p/2][s] + EDGE_SAT_W'(e4_ox_r[k][p%2][s]);
             if (value[EDGE_SAT_W-1]) begin
-              cov[q][4*p+s] = 1'b0;
+              cov[l][4*p+s] = 1'b0;
             end
           end
         end
@@ -349,17 +369,18 @@ module hy_raster_eval
   assign tri_e5 = i_table[e5_r.slot];
 
   // ==========================================================================
-  // Piece out
+  // Block and triangle ends
   // ==========================================================================
 
   // A block that ends without a covered quad returns its pending count here
   logic                   blk_had_r;
+  logic                   tri_had_r;
   logic                   any_quad;
   logic [PIECE_QUADS-1:0] quad_mask;
 
   always_comb begin
-    for (int q = 0; q < PIECE_QUADS; q++) begin
-      quad_mask[q] = (e5_cov_r[q] != '0);
+    for (int l = 0; l < PIECE_QUADS; l++) begin
+      quad_mask[l] = (e5_cov_r[l] != '0);
     end
   end
 
@@ -368,27 +389,88 @@ module hy_raster_eval
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       blk_had_r <= 1'b0;
+      tri_had_r <= 1'b0;
     end else if (adv && e5_valid_r) begin
       blk_had_r <= !e5_r.blk_end && (blk_had_r || any_quad);
+      tri_had_r <= !e5_r.tri_end && (tri_had_r || any_quad);
+    end
+  end
+
+  assign o_int_dec_valid = adv && e5_valid_r && e5_r.blk_end && !blk_had_r && !any_quad;
+  assign o_int_dec_buf   = tri_e5.info.buf_id;
+  assign o_int_dec_blk   = {e5_r.by, e5_r.bx};
+
+  // ==========================================================================
+  // Piece hold
+  // ==========================================================================
+
+  // The last covered piece is held until the next one shows whether it ends
+  // its block or triangle, so the flags ride on real quads. A held piece
+  // with a block end leaves early when no piece follows, because the walk
+  // may be waiting on a pending count that only its quads can return.
+  logic       hold_valid_r;
+  hy_rpiece_t hold_r;
+  hy_rpiece_t in_piece;
+  logic       in_take;
+  logic       merge_blk;
+  logic       merge_tri;
+  logic       merge_empty;
+  logic       hold_out;
+
+  always_comb begin
+    for (int l = 0; l < PIECE_QUADS; l++) begin
+      in_piece.quad[l].qx  = {e5_r.bx, e5_r.lane_quad[l][1:0]};
+      in_piece.quad[l].qy  = {e5_r.by, e5_r.lane_quad[l][3:2]};
+      in_piece.quad[l].cov = e5_cov_r[l];
+      in_piece.quad[l].zq  = e5_zq_r[l];
+    end
+    in_piece.quad_mask   = quad_mask;
+    in_piece.blk_end     = e5_r.blk_end && any_quad;
+    in_piece.tri_end     = e5_r.tri_end;
+    in_piece.kind_end    = tri_e5.kind_end;
+    in_piece.empty_after = 1'b0;
+  end
+
+  // A triangle without quads rides on the finished piece ahead of it when
+  // it can, so it costs no issue clock
+  assign merge_empty = e5_valid_r && !any_quad && e5_r.tri_end && !tri_had_r && !tri_e5.kind_end &&
+      hold_valid_r && hold_r.tri_end;
+  assign in_take = e5_valid_r && !merge_empty &&
+      (any_quad || (e5_r.tri_end && !(tri_had_r && hold_valid_r)));
+  assign merge_blk = e5_valid_r && !any_quad && e5_r.blk_end && blk_had_r;
+  assign merge_tri = e5_valid_r && !any_quad && e5_r.tri_end && tri_had_r && hold_valid_r;
+  assign hold_out = hold_valid_r && (hold_r.tri_end || in_take || (hold_r.blk_end && !e5_valid_r));
+  assign adv = !(hold_out && !i_piece_ready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_valid_r <= 1'b0;
+    end else if (adv && in_take) begin
+      hold_valid_r <= 1'b1;
+    end else if (hold_out && i_piece_ready) begin
+      hold_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (adv && in_take) begin
+      hold_r <= in_piece;
+    end else if (adv) begin
+      if (merge_blk) begin
+        hold_r.blk_end <= 1'b1;
+      end
+      if (merge_tri) begin
+        hold_r.tri_end <= 1'b1;
+      end
     end
   end
 
   always_comb begin
-    for (int q = 0; q < PIECE_QUADS; q++) begin
-      o_piece.quad[q].qx  = e5_r.qx0 + QUAD_W'(q % 2);
-      o_piece.quad[q].qy  = e5_r.qy0 + QUAD_W'(q / 2);
-      o_piece.quad[q].cov = e5_cov_r[q];
-      o_piece.quad[q].zq  = e5_zq_r[q];
-    end
-    o_piece.quad_mask = quad_mask;
-    o_piece.blk_end   = e5_r.blk_end && (blk_had_r || any_quad);
-    o_piece.tri_end   = e5_r.tri_end;
+    o_piece             = hold_r;
+    o_piece.empty_after = merge_empty;
   end
 
-  assign o_piece_valid   = e5_valid_r && (any_quad || e5_r.tri_end || o_piece.blk_end);
-  assign o_int_dec_valid = adv && e5_valid_r && e5_r.blk_end && !blk_had_r && !any_quad;
-  assign o_int_dec_buf   = tri_e5.info.buf_id;
-  assign o_int_dec_blk   = e5_r.blk;
+  assign o_piece_valid = hold_out;
 
 `ifndef SYNTHESIS
   // ==========================================================================
@@ -403,10 +485,17 @@ module hy_raster_eval
   endproperty
   assert property (p_piece_hold);
 
-  property p_marker_empty;
-    @(posedge i_clk) disable iff (!i_rst_n) (e5_valid_r && e5_r.marker) |-> !any_quad;
+  // A block end always finds the held piece of its block
+  property p_merge_has_hold;
+    @(posedge i_clk) disable iff (!i_rst_n) (adv && merge_blk) |-> hold_valid_r;
   endproperty
-  assert property (p_marker_empty);
+  assert property (p_merge_has_hold);
+
+  property p_hold_not_empty;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (hold_valid_r && hold_r.quad_mask == '0) |-> hold_r.tri_end;
+  endproperty
+  assert property (p_hold_not_empty);
 `endif
 
 endmodule

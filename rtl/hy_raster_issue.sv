@@ -6,19 +6,19 @@ module hy_raster_issue
   import hy_pkg::*;
   import hy_setup_pkg::*;
 (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
-    input  logic                   i_piece_valid,
-    output logic                   o_piece_ready,
-    input  hy_rpiece_t             i_piece,
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  logic                    i_piece_valid,
+    output logic                    o_piece_ready,
+    input  hy_rpiece_t              i_piece,
     // Only the triangle's output fields are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  hy_setup_t              i_head,
+    input  hy_setup_t               i_head,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                   o_tri_free,
-    output logic       [LANES-1:0] o_quad_valid,
-    input  logic                   i_quad_ready,
-    output hy_quad_t   [LANES-1:0] o_quad
+    output logic       [FREE_W-1:0] o_tri_free,
+    output logic       [ LANES-1:0] o_quad_valid,
+    input  logic                    i_quad_ready,
+    output hy_quad_t   [ LANES-1:0] o_quad
 );
 
   localparam int DEPTH = 4;
@@ -94,24 +94,25 @@ module hy_raster_issue
   logic       [PIECE_QUADS-1:0] next_rem;
   logic                         head_valid;
   logic                         next_valid;
-  logic                         next_marker;
   logic       [     QCNT_W-1:0] head_count;
   logic       [     QCNT_W-1:0] next_count;
   logic       [     QSEL_W-1:0] first_sel;
-  logic       [     QSEL_W-1:0] second_sel;
+  logic       [     QSEL_W-1:0] pair_sel;
+  logic                         pair_found;
+  logic       [     QSEL_W-1:0] cross_sel;
+  logic                         cross_found;
   logic                         s1_free;
   logic                         go;
   lane_t                        lane        [LANES];
   logic                         blk_open_r;
   logic                         tile_open_r;
 
-  assign head        = pkt_r[rd_ptr_r];
-  assign next        = pkt_r[next_ptr];
-  assign head_rem    = rem_r[rd_ptr_r];
-  assign next_rem    = rem_r[next_ptr];
-  assign head_valid  = (count_r != '0);
-  assign next_valid  = (count_r > CNT_W'(1));
-  assign next_marker = next_valid && (next_rem == '0);
+  assign head       = pkt_r[rd_ptr_r];
+  assign next       = pkt_r[next_ptr];
+  assign head_rem   = rem_r[rd_ptr_r];
+  assign next_rem   = rem_r[next_ptr];
+  assign head_valid = (count_r != '0);
+  assign next_valid = (count_r > CNT_W'(1));
 
   function automatic logic [QCNT_W-1:0] ones(logic [PIECE_QUADS-1:0] mask);
     logic [QCNT_W-1:0] total;
@@ -135,89 +136,81 @@ module hy_raster_issue
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Partner quads must sit in another bank than the first
   always_comb begin
+    logic [1:0] bank0;
     head_count = ones(head_rem);
     next_count = ones(next_rem);
     first_sel  = '0;
-    second_sel = '0;
     for (int q = PIECE_QUADS - 1; q >= 0; q--) begin
       if (head_rem[q]) begin
         first_sel = QSEL_W'(q);
       end
     end
-    for (int q = PIECE_QUADS - 1; q >= 0; q--) begin
-      if (head_rem[q] && QSEL_W'(q) != first_sel) begin
-        second_sel = QSEL_W'(q);
-      end
-    end
-  end
-
-  always_comb begin
-    logic [       1:0] bank0;
-    logic              cross_found;
-    logic [QSEL_W-1:0] cross_sel;
-
-    go         = 1'b0;
-    pop_head   = 1'b0;
-    pop_next   = 1'b0;
-    clear_head = '0;
-    clear_next = '0;
-    for (int l = 0; l < LANES; l++) begin
-      lane[l] = '0;
-    end
-
     bank0       = quad_bank(head.quad[first_sel].qx, head.quad[first_sel].qy);
+    pair_found  = 1'b0;
+    pair_sel    = '0;
     cross_found = 1'b0;
     cross_sel   = '0;
     for (int q = PIECE_QUADS - 1; q >= 0; q--) begin
+      if (head_rem[q] && QSEL_W'(q) != first_sel && quad_bank(
+              head.quad[q].qx, head.quad[q].qy
+          ) != bank0) begin
+        pair_found = 1'b1;
+        pair_sel   = QSEL_W'(q);
+      end
       if (next_rem[q] && quad_bank(next.quad[q].qx, next.quad[q].qy) != bank0) begin
         cross_found = 1'b1;
         cross_sel   = QSEL_W'(q);
       end
     end
+  end
+
+  // Piece flags go to the quad that empties the piece. A marker behind an
+  // emptied piece leaves with it unless it is the tile's end token.
+  always_comb begin
+    logic head_done;
+    logic next_marker;
+
+    go          = 1'b0;
+    pop_head    = 1'b0;
+    pop_next    = 1'b0;
+    clear_head  = '0;
+    clear_next  = '0;
+    head_done   = 1'b0;
+    next_marker = next_valid && (next_rem == '0) && !next.kind_end;
+    for (int l = 0; l < LANES; l++) begin
+      lane[l] = '0;
+    end
 
     if (head_valid && s1_free) begin
+      go = 1'b1;
       if (head_rem == '0) begin
-        // Marker, or the tile's end token
-        go       = 1'b1;
         pop_head = 1'b1;
-        if (i_head.kind_end) begin
+        if (head.kind_end) begin
           lane[0].valid    = 1'b1;
           lane[0].kind_end = 1'b1;
         end
-      end else if (head_count == QCNT_W'(1)) begin
-        // The head's last quad needs the next piece to know its block end
-        if (head.blk_end || next_valid) begin
-          go               = 1'b1;
-          pop_head         = 1'b1;
-          lane[0]          = quad_lane(head, first_sel);
-          lane[0].blk_last = head.blk_end || (next_marker && next.blk_end);
-          if (!head.tri_end && next_marker) begin
-            pop_next = 1'b1;
-          end else if (LANES > 1 && !head.tri_end && next_valid && cross_found &&
-                       (next_count > QCNT_W'(1) || next.blk_end)) begin
-            lane[LANES-1]           = quad_lane(next, cross_sel);
-            lane[LANES-1].blk_first = lane[0].blk_last;
-            lane[LANES-1].blk_last  = (next_count == QCNT_W'(1));
-            clear_next[cross_sel]   = 1'b1;
-            pop_next                = (next_count == QCNT_W'(1));
-          end
-        end
       end else begin
-        go                    = 1'b1;
         lane[0]               = quad_lane(head, first_sel);
         clear_head[first_sel] = 1'b1;
-        if (LANES > 1) begin
-          if (head_count > QCNT_W'(2)) begin
-            lane[LANES-1]          = quad_lane(head, second_sel);
-            clear_head[second_sel] = 1'b1;
-          end else if (head.blk_end || next_valid) begin
-            lane[LANES-1]          = quad_lane(head, second_sel);
-            lane[LANES-1].blk_last = head.blk_end || (next_marker && next.blk_end);
-            clear_head             = '0;
-            pop_head               = 1'b1;
-            pop_next               = !head.tri_end && next_marker;
-          end
+        head_done             = (head_count == QCNT_W'(1));
+        lane[0].blk_last      = head_done && head.blk_end;
+        if (LANES > 1 && pair_found) begin
+          lane[LANES-1]          = quad_lane(head, pair_sel);
+          lane[LANES-1].blk_last = (head_count == QCNT_W'(2)) && head.blk_end;
+          clear_head[pair_sel]   = 1'b1;
+          head_done              = (head_count == QCNT_W'(2));
+        end else if (LANES > 1 && head_done && !head.tri_end && next_valid && cross_found) begin
+          lane[LANES-1]           = quad_lane(next, cross_sel);
+          lane[LANES-1].blk_first = head.blk_end;
+          lane[LANES-1].blk_last  = (next_count == QCNT_W'(1)) && next.blk_end;
+          clear_next[cross_sel]   = 1'b1;
+          pop_next                = (next_count == QCNT_W'(1));
+        end
+        pop_head = head_done;
+        if (head_done && !pop_next && next_marker) begin
+          pop_next = 1'b1;
         end
       end
     end
@@ -226,7 +219,15 @@ module hy_raster_issue
     lane[0].tile_first = lane[0].valid && !tile_open_r;
   end
 
-  assign o_tri_free = (pop_head && head.tri_end) || (pop_next && next.tri_end);
+  always_comb begin
+    o_tri_free = '0;
+    if (pop_head) begin
+      o_tri_free = FREE_W'(head.tri_end) + FREE_W'(head.empty_after);
+    end
+    if (pop_next) begin
+      o_tri_free = o_tri_free + FREE_W'(next.tri_end) + FREE_W'(next.empty_after);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -392,10 +393,11 @@ module hy_raster_issue
     end
   end
 
-  property p_no_block_marker_alone;
-    @(posedge i_clk) disable iff (!i_rst_n) (head_valid && head_rem == '0) |-> !head.blk_end;
+  property p_marker_ends_triangle;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (head_valid && head_rem == '0) |-> (head.tri_end && !head.blk_end);
   endproperty
-  assert property (p_no_block_marker_alone);
+  assert property (p_marker_ends_triangle);
 
   property p_queue_count;
     @(posedge i_clk) disable iff (!i_rst_n) count_r <= CNT_W'(DEPTH);

@@ -35,6 +35,8 @@ module hy_raster_walk
   localparam int BASE_W = EDGE_W + 1;
   localparam int TB_W = STEP_W + BLOCK_W + 2;
 
+  localparam logic signed [EDGE_SAT_W-1:0] EDGE_CLAMP = EDGE_SAT_W'(64'sd1 <<< 33);
+
   // ==========================================================================
   // Current triangle
   // ==========================================================================
@@ -112,7 +114,7 @@ module hy_raster_walk
   end
 
   // ==========================================================================
-  // Stage 1, sub-block corner terms
+  // Stage 1, block corner terms
   // ==========================================================================
 
   typedef struct packed {
@@ -125,27 +127,28 @@ module hy_raster_walk
     logic [STATE_IDX_W-1:0] state;
     logic [DEPTH_W-1:0]     zmin;
     logic [DEPTH_W-1:0]     zmax;
-    logic [3:0]             box_hit;
+    logic [BLOCK_QUADS-1:0] box_hit;
   } walk_blk_t;
 
   logic                          s1_valid_r;
   walk_blk_t                     s1_r;
-  logic signed [2:0][BASE_W-1:0] s1_base_r;
-  logic signed [2:0][  TB_W-1:0] s1_tb_r;
-  logic signed [2:0][STEP_W-1:0] s1_sx_r;
-  logic signed [2:0][STEP_W-1:0] s1_sy_r;
-  logic        [3:0]             box_hit;
+  logic signed [     BASE_W-1:0] s1_base_r  [3];
+  logic signed [       TB_W-1:0] s1_tb_r    [3];
+  logic signed [       STEP_W:0] s1_pos_r   [3];
+  logic signed [     STEP_W-1:0] s1_sx_r    [3];
+  logic signed [     STEP_W-1:0] s1_sy_r    [3];
+  logic        [BLOCK_QUADS-1:0] box_hit;
 
-  // A sub-block is walked only where its pixels meet the clipped box
+  // A quad is tested only where its pixels meet the clipped box
   always_comb begin
-    for (int j = 0; j < 2; j++) begin
-      for (int i = 0; i < 2; i++) begin
-        logic [TILE_LOG2-1:0] sx0;
-        logic [TILE_LOG2-1:0] sy0;
-        sx0 = {bx_r, i[0], 2'b00};
-        sy0 = {by_r, j[0], 2'b00};
-        box_hit[2*j+i] = (sx0 <= cur_r.px_max) && (sx0 + TILE_LOG2'(3) >= cur_r.px_min) &&
-                         (sy0 <= cur_r.py_max) && (sy0 + TILE_LOG2'(3) >= cur_r.py_min);
+    for (int dy = 0; dy < 4; dy++) begin
+      for (int dx = 0; dx < 4; dx++) begin
+        logic [TILE_LOG2-1:0] qx0;
+        logic [TILE_LOG2-1:0] qy0;
+        qx0 = {bx_r, 2'(dx), 1'b0};
+        qy0 = {by_r, 2'(dy), 1'b0};
+        box_hit[4*dy+dx] = (qx0 <= cur_r.px_max) && (qx0 + TILE_LOG2'(1) >= cur_r.px_min) &&
+                           (qy0 <= cur_r.py_max) && (qy0 + TILE_LOG2'(1) >= cur_r.py_min);
       end
     end
   end
@@ -158,6 +161,8 @@ module hy_raster_walk
     end
   end
 
+  // The quad corner term is the sub-block term less 32 steps on every
+  // rising axis
   always_ff @(posedge i_clk) begin
     if (adv) begin
       s1_r.slot    <= cur_slot_r;
@@ -171,6 +176,11 @@ module hy_raster_walk
       s1_r.zmax    <= cur_r.zmax;
       s1_r.box_hit <= box_hit;
       for (int k = 0; k < 3; k++) begin
+        logic signed [STEP_W-1:0] rise_x;
+        logic signed [STEP_W-1:0] rise_y;
+        rise_x = cur_r.step_x[k][STEP_W-1] ? '0 : $signed(cur_r.step_x[k]);
+        rise_y = cur_r.step_y[k][STEP_W-1] ? '0 : $signed(cur_r.step_y[k]);
+
         s1_base_r[k] <= BASE_W'($signed(
             cur_r.edge_origin[k]
         )) + BASE_W'($signed(
@@ -185,6 +195,7 @@ module hy_raster_walk
         )) * TB_W'($signed(
             {1'b0, by_r}
         ));
+        s1_pos_r[k] <= (STEP_W + 1)'(rise_x) + (STEP_W + 1)'(rise_y);
         s1_sx_r[k] <= cur_r.step_x[k];
         s1_sy_r[k] <= cur_r.step_y[k];
       end
@@ -192,34 +203,16 @@ module hy_raster_walk
   end
 
   // ==========================================================================
-  // Stage 2, sub-block edge tests
+  // Stage 2, block corner values
   // ==========================================================================
 
-  logic            s2_valid_r;
-  /* verilator lint_off UNUSEDSIGNAL */
-  walk_blk_t       s2_r;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic      [3:0] s2_mask_r;
-  logic      [3:0] sub_inside;
-
-  always_comb begin
-    for (int q = 0; q < 4; q++) begin
-      sub_inside[q] = s1_r.box_hit[q] && !s1_r.empty;
-      for (int k = 0; k < 3; k++) begin
-        logic signed [BASE_W-1:0] corner;
-        corner = s1_base_r[k] + (BASE_W'(s1_tb_r[k]) <<< 7);
-        if (q % 2 == 1) begin
-          corner = corner + (BASE_W'(s1_sx_r[k]) <<< 6);
-        end
-        if (q / 2 == 1) begin
-          corner = corner + (BASE_W'(s1_sy_r[k]) <<< 6);
-        end
-        if (corner[BASE_W-1]) begin
-          sub_inside[q] = 1'b0;
-        end
-      end
-    end
-  end
+  // The corner value is clamped to +-2^33 because no quad corner of a block
+  // lies more than 2^33 from the block corner, so every sign holds.
+  logic                         s2_valid_r;
+  walk_blk_t                    s2_r;
+  logic signed [EDGE_SAT_W-1:0] s2_corner_r[3];
+  logic signed [EDGE_SAT_W-1:0] s2_off_x_r [3] [4];
+  logic signed [EDGE_SAT_W-1:0] s2_off_y_r [3] [4];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -231,8 +224,62 @@ module hy_raster_walk
 
   always_ff @(posedge i_clk) begin
     if (adv) begin
-      s2_r      <= s1_r;
-      s2_mask_r <= sub_inside;
+      s2_r <= s1_r;
+      for (int k = 0; k < 3; k++) begin
+        logic signed [BASE_W:0] corner;
+        corner = (BASE_W + 1)'(s1_base_r[k]) + ((BASE_W + 1)'(s1_tb_r[k]) <<< 7) -
+            ((BASE_W + 1)'(s1_pos_r[k]) <<< 5);
+        if (corner > (BASE_W + 1)'(EDGE_CLAMP)) begin
+          s2_corner_r[k] <= EDGE_CLAMP;
+        end else if (corner < -(BASE_W + 1)'(EDGE_CLAMP)) begin
+          s2_corner_r[k] <= -EDGE_CLAMP;
+        end else begin
+          s2_corner_r[k] <= corner[EDGE_SAT_W-1:0];
+        end
+        for (int d = 0; d < 4; d++) begin
+          s2_off_x_r[k][d] <= EDGE_SAT_W'(s1_sx_r[k]) * EDGE_SAT_W'(32 * d);
+          s2_off_y_r[k][d] <= EDGE_SAT_W'(s1_sy_r[k]) * EDGE_SAT_W'(32 * d);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stage 3, quad edge tests
+  // ==========================================================================
+
+  logic                        s3_valid_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  walk_blk_t                   s3_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [BLOCK_QUADS-1:0] s3_mask_r;
+  logic      [BLOCK_QUADS-1:0] quad_inside;
+
+  always_comb begin
+    for (int q = 0; q < BLOCK_QUADS; q++) begin
+      quad_inside[q] = s2_r.box_hit[q] && !s2_r.empty;
+      for (int k = 0; k < 3; k++) begin
+        logic signed [EDGE_SAT_W-1:0] value;
+        value = s2_corner_r[k] + s2_off_x_r[k][q%4] + s2_off_y_r[k][q/4];
+        if (value[EDGE_SAT_W-1]) begin
+          quad_inside[q] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s3_valid_r <= 1'b0;
+    end else if (adv) begin
+      s3_valid_r <= s2_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (adv) begin
+      s3_r      <= s2_r;
+      s3_mask_r <= quad_inside;
     end
   end
 
@@ -241,39 +288,39 @@ module hy_raster_walk
   // ==========================================================================
 
   logic       [  TILE_BUFS-1:0][BLOCKS-1:0][PEND_W-1:0] pend_r;
-  logic       [BLOCK_IDX_W-1:0]                         s2_blk;
-  logic       [      BUF_W-1:0]                         s2_buf;
+  logic       [BLOCK_IDX_W-1:0]                         s3_blk;
+  logic       [      BUF_W-1:0]                         s3_buf;
   /* verilator lint_off UNUSEDSIGNAL */
-  hy_state_t                                            s2_state;
+  hy_state_t                                            s3_state;
   /* verilator lint_on UNUSEDSIGNAL */
-  hy_bounds_t                                           s2_bounds;
-  logic                                                 s2_live;
+  hy_bounds_t                                           s3_bounds;
+  logic                                                 s3_live;
   logic                                                 coarse_skip;
   logic                                                 coarse_reject;
   logic                                                 accept;
   logic                                                 pend_full;
 
-  assign s2_blk = {s2_r.by, s2_r.bx};
-  assign s2_buf = s2_r.info.buf_id;
-  assign s2_state = i_state_table[s2_r.state];
-  assign s2_bounds = i_bounds[s2_buf][s2_blk];
-  assign s2_live = i_bounds_live[s2_buf] && (i_bounds_seq[s2_buf] == s2_r.info.seq);
+  assign s3_blk = {s3_r.by, s3_r.bx};
+  assign s3_buf = s3_r.info.buf_id;
+  assign s3_state = i_state_table[s3_r.state];
+  assign s3_bounds = i_bounds[s3_buf][s3_blk];
+  assign s3_live = i_bounds_live[s3_buf] && (i_bounds_seq[s3_buf] == s3_r.info.seq);
 
-  assign coarse_skip = (pend_r[s2_buf][s2_blk] != '0) || i_late_busy[s2_buf][s2_blk] ||
-                       s2_state.stencil_en || s2_state.shader_writes_depth ||
-                       !s2_state.depth_test || !s2_live;
+  assign coarse_skip = (pend_r[s3_buf][s3_blk] != '0) || i_late_busy[s3_buf][s3_blk] ||
+                       s3_state.stencil_en || s3_state.shader_writes_depth ||
+                       !s3_state.depth_test || !s3_live;
 
   always_comb begin
-    unique case (s2_state.depth_func)
+    unique case (s3_state.depth_func)
       FUNC_NEVER: coarse_reject = 1'b1;
-      FUNC_LESS: coarse_reject = (s2_r.zmin >= s2_bounds.zmax);
-      FUNC_LEQUAL: coarse_reject = (s2_r.zmin > s2_bounds.zmax);
-      FUNC_GREATER: coarse_reject = (s2_r.zmax <= s2_bounds.zmin);
-      FUNC_GEQUAL: coarse_reject = (s2_r.zmax < s2_bounds.zmin);
-      FUNC_EQUAL: coarse_reject = (s2_r.zmax < s2_bounds.zmin) || (s2_r.zmin > s2_bounds.zmax);
+      FUNC_LESS: coarse_reject = (s3_r.zmin >= s3_bounds.zmax);
+      FUNC_LEQUAL: coarse_reject = (s3_r.zmin > s3_bounds.zmax);
+      FUNC_GREATER: coarse_reject = (s3_r.zmax <= s3_bounds.zmin);
+      FUNC_GEQUAL: coarse_reject = (s3_r.zmax < s3_bounds.zmin);
+      FUNC_EQUAL: coarse_reject = (s3_r.zmax < s3_bounds.zmin) || (s3_r.zmin > s3_bounds.zmax);
       FUNC_NOTEQUAL:
-      coarse_reject = (s2_r.zmin == s2_r.zmax) && (s2_bounds.zmin == s2_r.zmin) &&
-                                     (s2_bounds.zmax == s2_r.zmin);
+      coarse_reject = (s3_r.zmin == s3_r.zmax) && (s3_bounds.zmin == s3_r.zmin) &&
+                                     (s3_bounds.zmax == s3_r.zmin);
       default: coarse_reject = 1'b0;
     endcase
     if (coarse_skip) begin
@@ -281,19 +328,19 @@ module hy_raster_walk
     end
   end
 
-  assign accept         = s2_valid_r && (s2_mask_r != '0) && !coarse_reject;
-  assign pend_full      = (pend_r[s2_buf][s2_blk] == {PEND_W{1'b1}});
+  assign accept          = s3_valid_r && (s3_mask_r != '0) && !coarse_reject;
+  assign pend_full       = (pend_r[s3_buf][s3_blk] == {PEND_W{1'b1}});
 
   // A full count holds the walk rather than wrap. The block is pushed only
   // when it moves on, because the decision may change while the walk waits.
-  assign adv            = i_blk_room && !(accept && pend_full);
+  assign adv             = i_blk_room && !(accept && pend_full);
 
-  assign o_blk_push     = adv && s2_valid_r && (accept || s2_r.last);
-  assign o_blk.slot     = s2_r.slot;
-  assign o_blk.bx       = s2_r.bx;
-  assign o_blk.by       = s2_r.by;
-  assign o_blk.sub_mask = accept ? s2_mask_r : 4'b0000;
-  assign o_blk.tri_end  = s2_r.last;
+  assign o_blk_push      = adv && s3_valid_r && (accept || s3_r.last);
+  assign o_blk.slot      = s3_r.slot;
+  assign o_blk.bx        = s3_r.bx;
+  assign o_blk.by        = s3_r.by;
+  assign o_blk.quad_mask = accept ? s3_mask_r : '0;
+  assign o_blk.tri_end   = s3_r.last;
 
   // ==========================================================================
   // Pending counts
@@ -311,7 +358,7 @@ module hy_raster_walk
         for (int k = 0; k < BLOCKS; k++) begin
           logic [PEND_W-1:0] count;
           count = pend_r[b][k];
-          if (adv && accept && s2_buf == BUF_W'(b) && s2_blk == BLOCK_IDX_W'(k)) begin
+          if (adv && accept && s3_buf == BUF_W'(b) && s3_blk == BLOCK_IDX_W'(k)) begin
             count = count + 1'b1;
           end
           for (int l = 0; l < LANES; l++) begin
@@ -351,7 +398,7 @@ module hy_raster_walk
   assert property (p_int_dec_no_underflow);
 
   property p_accept_has_sub_blocks;
-    @(posedge i_clk) disable iff (!i_rst_n) (o_blk_push && o_blk.sub_mask != '0) |-> !coarse_reject;
+    @(posedge i_clk) disable iff (!i_rst_n) (o_blk_push && o_blk.quad_mask != '0) |-> !coarse_reject;
   endproperty
   assert property (p_accept_has_sub_blocks);
 `endif

@@ -22,7 +22,8 @@ package hy_setup_pkg;
   localparam int DIFF_W = VTX_W + 1;
   localparam int RECIP_W = 25;
 
-  // Largest sample offset inside a 4x4-pixel sub-block, sixteenths
+  // Sample span of a 4x4-pixel sub-block and smallest sample offset,
+  // sixteenths
   localparam int SUB_SPAN = 61;
   localparam int SUB_BASE = 3;
 
@@ -66,22 +67,22 @@ package hy_setup_pkg;
 
   localparam int TRI_SLOTS = 8;
   localparam int SLOT_W = $clog2(TRI_SLOTS);
-  localparam int PIECE_QY = LANES;
-  localparam int PIECE_QUADS = 2 * PIECE_QY;
-  localparam int PIECE_ROWS = 2 * PIECE_QY;
-  localparam int HALVES = 2 / PIECE_QY;
+  localparam int BLOCK_QUADS = (BLOCK_PX / 2) * (BLOCK_PX / 2);
+  localparam int PIECE_QUADS = 2 * LANES;
   localparam int EDGE_SAT_W = 35;
   localparam int ZQ_W = 48;
   localparam int PEND_W = 8;
+  localparam int FREE_W = 3;
 
-  // Block handed from the walk to the evaluator. An empty sub-block mask
-  // carries only the end of its triangle.
+  // Block handed from the walk to the evaluator, quad q of the block at
+  // column q % 4 and row q / 4. An empty mask carries only the end of its
+  // triangle.
   typedef struct packed {
-    logic [SLOT_W-1:0]  slot;
-    logic [BLOCK_W-1:0] bx;
-    logic [BLOCK_W-1:0] by;
-    logic [3:0]         sub_mask;
-    logic               tri_end;
+    logic [SLOT_W-1:0]      slot;
+    logic [BLOCK_W-1:0]     bx;
+    logic [BLOCK_W-1:0]     by;
+    logic [BLOCK_QUADS-1:0] quad_mask;
+    logic                   tri_end;
   } hy_rblock_t;
 
   typedef struct packed {
@@ -91,12 +92,17 @@ package hy_setup_pkg;
     logic [ZQ_W-1:0]   zq;
   } hy_rquad_t;
 
-  // Evaluated piece of a sub-block, quad q at column q % 2 and row q / 2
+  // Covered quads of one block. blk_end and tri_end belong to the quad of
+  // the piece that is issued last. A piece without quads ends a triangle.
+  // empty_after marks a triangle without quads right behind the piece,
+  // which frees its slot with it.
   typedef struct packed {
     hy_rquad_t [PIECE_QUADS-1:0] quad;
     logic [PIECE_QUADS-1:0]      quad_mask;
     logic                        blk_end;
     logic                        tri_end;
+    logic                        kind_end;
+    logic                        empty_after;
   } hy_rpiece_t;
 
   /* verilator lint_on UNUSEDPARAM */

@@ -4,11 +4,11 @@
 
 yosys -import
 
-read_slang -f $::env(BUILD_F) --top hy_tbr_top
-hierarchy -check -top hy_tbr_top
-proc
-flatten
-opt_clean
+yosys read_slang -f $::env(BUILD_F) --top hy_tbr_top
+yosys hierarchy -check -top hy_tbr_top
+yosys proc
+yosys flatten
+yosys opt_clean
 
 # Latches, loops, conflicting drivers, undriven nets and initial values
-check -assert -noinit -nolatches
+yosys check -assert -noinit -nolatches
