@@ -244,26 +244,35 @@ module hy_list_manager_wr
   logic              w_last;
 
   always_comb begin
-    o_w_valid  = 1'b0;
-    o_w        = '0;
-    w_last     = 1'b1;
-    rec_w_pop  = 1'b0;
-    lane_w_pop = '0;
+    o_w_valid = 1'b0;
+    o_w       = '0;
+    w_last    = 1'b1;
     if (order_valid) begin
       if (order_src == 2'(SRC_REC)) begin
         o_w_valid = rec_w_valid;
         o_w.data  = AXI_DW'(rec_w_data >> (AXI_DW * rec_beat_r));
         o_w.strb  = '1;
         w_last    = (32'(rec_beat_r) == REC_BEATS - 1);
-        rec_w_pop = o_w_valid && i_w_ready && w_last;
       end else begin
         o_w_valid = lane_w_valid[order_src[1]];
-        o_w.data = lane_w_data[order_src[1]].data;
-        o_w.strb = lane_w_data[order_src[1]].strb;
+        o_w.data  = lane_w_data[order_src[1]].data;
+        o_w.strb  = lane_w_data[order_src[1]].strb;
+      end
+    end
+    o_w.last = w_last;
+  end
+
+  // Pops kept apart from the valid path, so W ready never loops back
+  always_comb begin
+    rec_w_pop  = 1'b0;
+    lane_w_pop = '0;
+    if (order_valid) begin
+      if (order_src == 2'(SRC_REC)) begin
+        rec_w_pop = o_w_valid && i_w_ready && w_last;
+      end else begin
         lane_w_pop[order_src[1]] = o_w_valid && i_w_ready;
       end
     end
-    o_w.last  = w_last;
     order_pop = o_w_valid && i_w_ready && w_last;
   end
 

@@ -12,6 +12,10 @@ const
   BUFFER_COUNT : 2;
   PIPE_DEPTH   : 4;
 
+  -- Each rule is one decision of the protocol; a fault run turns one off.
+  RULE_DEMOTE      : true;  -- early quads behind a late one in the block go late
+  RULE_CLAIM_WAITS : true;  -- a tile's first quad waits for a free buffer
+
 type
   tag_t      : scalarset(TAG_COUNT);
   pixel_t    : 0..PIXEL_COUNT-1;
@@ -77,6 +81,7 @@ type
   pipe_entry_t : record
     is_end : boolean;
     tag    : tag_t;
+    buffer : buffer_t;
   end;
 
 var
@@ -202,7 +207,6 @@ end;
 procedure claim();
 begin
   if !raster_claimed then
-    assert tile_buffer[raster_buffer].state = BUFFER_FREE "claim of busy buffer";
     tile_buffer[raster_buffer].state := BUFFER_OPEN;
     tile_buffer[raster_buffer].generation :=
       !tile_buffer[raster_buffer].generation;
@@ -212,7 +216,8 @@ end;
 
 function can_claim() : boolean;
 begin
-  return raster_claimed | tile_buffer[raster_buffer].state = BUFFER_FREE;
+  return raster_claimed | tile_buffer[raster_buffer].state = BUFFER_FREE |
+         !RULE_CLAIM_WAITS;
 end;
 
 -- ----------------------------------------------------------------------------
@@ -233,7 +238,7 @@ ruleset t : tag_t; c0 : boolean; c1 : boolean; forced_late : boolean do
     quad[t].generation := tile_buffer[b].generation;
     quad[t].coverage[0] := c0;
     quad[t].coverage[1] := c1;
-    quad[t].late := forced_late | tile_buffer[b].late_count > 0;
+    quad[t].late := forced_late | (RULE_DEMOTE & tile_buffer[b].late_count > 0);
     tile_buffer[b].count := tile_buffer[b].count + 1;
     if quad[t].late then
       tile_buffer[b].late_count := tile_buffer[b].late_count + 1;
@@ -248,6 +253,7 @@ ruleset t : tag_t; c0 : boolean; c1 : boolean; forced_late : boolean do
     end;
     pipe[pipe_length].is_end := false;
     pipe[pipe_length].tag := t;
+    undefine pipe[pipe_length].buffer;
     pipe_length := pipe_length + 1;
   end;
 end;
@@ -260,6 +266,7 @@ begin
   tile_buffer[raster_buffer].state := BUFFER_CLOSING;
   pipe[pipe_length].is_end := true;
   undefine pipe[pipe_length].tag;
+  pipe[pipe_length].buffer := raster_buffer;
   pipe_length := pipe_length + 1;
   raster_buffer := (raster_buffer + 1) % BUFFER_COUNT;
   raster_claimed := false;
@@ -274,13 +281,7 @@ rule "end token registers"
 ==>
 var b : buffer_t;
 begin
-  -- The end token belongs to the oldest closing buffer
-  b := raster_buffer;
-  for i : buffer_t do
-    if tile_buffer[i].state = BUFFER_CLOSING then
-      b := i;
-    end;
-  end;
+  b := pipe[0].buffer;
   assert tile_buffer[b].state = BUFFER_CLOSING "unexpected end token";
   tile_buffer[b].state := BUFFER_ENDED;
   pipe_pop();

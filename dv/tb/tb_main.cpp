@@ -1,0 +1,85 @@
+// ============================================================================
+// tb_main.cpp : top-level testbench entry point
+// ============================================================================
+
+#include <chrono>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <memory>
+#include <string>
+
+#include "tb_tests.h"
+#include "verilated.h"
+
+using namespace tb;
+
+namespace {
+
+const char* plus_argument(int argc, char** argv, const char* name) {
+  size_t length = strlen(name);
+  for (int index = 1; index < argc; index++) {
+    if (strncmp(argv[index], name, length) == 0) return argv[index] + length;
+  }
+  return nullptr;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+
+  if (plus_argument(argc, argv, "+list")) {
+    for (const TestEntry& entry : tests()) {
+      printf("%s%s\n", entry.name, entry.measurement ? " (measurement)" : "");
+    }
+    return 0;
+  }
+
+  const char* name       = plus_argument(argc, argv, "+test=");
+  const char* seed_text  = plus_argument(argc, argv, "+seed=");
+  const char* trace_path = plus_argument(argc, argv, "+trace=");
+  uint64_t    seed       = seed_text ? strtoull(seed_text, nullptr, 0) : 1;
+  if (!name) {
+    fprintf(stderr, "usage: %s +test=NAME [+seed=N] [+trace=FILE] [+axi_trace] [+stall=N] "
+                    "[+shader_latency=MIN:MAX] [+check_on_hang] [+list]\n", argv[0]);
+    return 2;
+  }
+
+  const TestEntry* chosen = nullptr;
+  for (const TestEntry& entry : tests()) {
+    if (std::string(entry.name) == name) chosen = &entry;
+  }
+  if (!chosen) {
+    fprintf(stderr, "unknown test %s\n", name);
+    return 2;
+  }
+
+  auto start = std::chrono::steady_clock::now();
+  Harness harness(context.get(), seed * 0x9E3779B97F4A7C15ull + 17);
+  Session session(harness);
+  if (trace_path) harness.open_trace(trace_path);
+  session.check_on_hang = plus_argument(argc, argv, "+check_on_hang") != nullptr;
+  harness.memory.trace = plus_argument(argc, argv, "+axi_trace") != nullptr;
+  if (const char* latency = plus_argument(argc, argv, "+shader_latency=")) {
+    int low = 40, high = 120;
+    if (sscanf(latency, "%d:%d", &low, &high) == 2) {
+      for (auto& lane : harness.lanes) {
+        lane.config().latency_min = low;
+        lane.config().latency_max = high;
+      }
+    }
+  }
+  if (const char* stall = plus_argument(argc, argv, "+stall=")) harness.stall_limit = strtoull(stall, nullptr, 0);
+  harness.reset();
+
+  TestContext test{harness, session, seed};
+  bool        good = chosen->function(test);
+  good           = good && Log::errors() == 0;
+  double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
+  printf("%s %s %s seed %llu: %llu clocks, %.1f s, %d error(s)\n", good ? "PASS" : "FAIL",
+         build().name, name, static_cast<unsigned long long>(seed),
+         static_cast<unsigned long long>(harness.now()), seconds, Log::errors());
+  return good ? 0 : 1;
+}

@@ -1,0 +1,266 @@
+// ============================================================================
+// tb_measure.cpp : target measurements of the four requirements
+// ============================================================================
+
+#include <algorithm>
+#include <cstdio>
+#include <map>
+
+#include "tb_tests.h"
+
+namespace tb {
+
+namespace {
+
+struct Request {
+  uint64_t cycle;
+  uint32_t x;
+  uint32_t y;
+};
+
+void record_requests(Harness& harness, std::vector<Request>& requests) {
+  for (auto& lane : harness.lanes) {
+    lane.observe = [&requests](int, const ShaderRequest& request, uint64_t now) {
+      requests.push_back({now, request.x, request.y});
+    };
+  }
+}
+
+void quiet_memory(Harness& harness) {
+  AxiConfig& axi        = harness.memory.config();
+  axi.read_latency_min  = 10;
+  axi.read_latency_max  = 30;
+  axi.write_latency_min = 10;
+  axi.write_latency_max = 30;
+}
+
+void report(const char* name, double value, const char* unit, const char* relation, double target,
+            bool met, const std::string& note = "") {
+  printf("MEASURE %-5s %-28s %8.3f %-18s target %s %g: %s%s%s\n", build().name, name, value, unit,
+         relation, target, met ? "met" : "MISSED", note.empty() ? "" : ", ", note.c_str());
+}
+
+// Far-to-near order under LESS keeps every quad alive in the early test
+bool throughput(TestContext& test, bool random_depth) {
+  Harness& harness = test.harness;
+  Random&  random  = harness.random;
+  quiet_memory(harness);
+  std::vector<Request> requests;
+  record_requests(harness, requests);
+
+  uint32_t      side  = build().small ? 128 : 256;
+  hy_ref::Frame frame = default_frame(side, side);
+  hy_ref::State state{};
+  state.color_mask  = 0xF;
+  state.depth_test  = true;
+  state.depth_func  = 1;
+  state.depth_write = true;
+  frame.states[0] = hy_ref::encode_state(state);
+  int      count = static_cast<int>(2.0 * side * side / 288.0);
+  uint32_t step  = 0xE00000 / count;
+  for (int index = 0; index < count; index++) {
+    hy_ref::Beat beat = random_triangle(random, frame.desc, 64, 512, 0, 0);
+    if (!random_depth) {
+      uint32_t z = 0xF00000 - index * step;
+      for (int vertex = 0; vertex < 3; vertex++) {
+        int lsb = 48 + 72 * vertex;
+        set_field(beat.data, lsb, 24, z - random.below(step / 2 + 1));
+      }
+    }
+    frame.beats.push_back(beat);
+  }
+  close_packet(frame);
+  bool good = run_frames(test, {frame}, 0.0, false);
+  if (requests.empty()) return false;
+
+  uint64_t first = requests.front().cycle, last = requests.back().cycle;
+  double   rate  = static_cast<double>(requests.size()) / static_cast<double>(last - first + 1);
+  double   target = build().small ? 0.9 : 1.8;
+  const hy_ref::Expected& expected = test.session.frames.back().expected;
+  std::string note = format("%zu quads issued of %llu rasterized in the model, %llu clocks",
+                            requests.size(), static_cast<unsigned long long>(expected.quads_rasterized),
+                            static_cast<unsigned long long>(last - first + 1));
+  report(random_depth ? "quads/clock random depth" : "quads/clock", rate, "quads/clock", ">=",
+         target, rate >= target, note);
+  return good;
+}
+
+}  // namespace
+
+bool measure_throughput(TestContext& test) { return throughput(test, false); }
+bool measure_throughput_random(TestContext& test) { return throughput(test, true); }
+
+// Full layer of 8x8 cells and a nearer checkerboard layer: 1.5 in every tile
+bool measure_tile_gap(TestContext& test) {
+  Harness& harness = test.harness;
+  Random&  random  = harness.random;
+  quiet_memory(harness);
+  std::vector<Request> requests;
+  record_requests(harness, requests);
+
+  const int     T     = build().tile_px;
+  uint32_t      side  = build().small ? 128 : 256;
+  hy_ref::Frame frame = default_frame(side, side);
+  hy_ref::State state{};
+  state.color_mask  = 0xF;
+  state.depth_test  = true;
+  state.depth_func  = 1;
+  state.depth_write = true;
+  frame.states[0] = hy_ref::encode_state(state);
+  int cells = side / 8;
+  for (int layer = 0; layer < 2; layer++) {
+    uint32_t z = layer ? 0x400000 : 0x800000;
+    for (int cy = 0; cy < cells; cy++) {
+      for (int cx = 0; cx < cells; cx++) {
+        if (layer && (cx + cy) % 2) continue;
+        double x = 8 * cx, y = 8 * cy;
+        uint32_t jitter = random.below(4096);
+        frame.beats.push_back(triangle(x, y, z + jitter, x + 8, y, z, x, y + 8, z, 0));
+        frame.beats.push_back(triangle(x + 8, y, z, x + 8, y + 8, z + jitter, x, y + 8, z, 0));
+      }
+    }
+  }
+  close_packet(frame);
+  bool good = run_frames(test, {frame}, 0.0, false);
+
+  std::map<uint32_t, std::pair<uint64_t, uint64_t>> span;
+  for (const Request& request : requests) {
+    uint32_t key   = (request.y / T) * 256 + request.x / T;
+    auto     found = span.find(key);
+    if (found == span.end()) {
+      span[key] = {request.cycle, request.cycle};
+    } else {
+      found->second.first  = std::min(found->second.first, request.cycle);
+      found->second.second = std::max(found->second.second, request.cycle);
+    }
+  }
+  const int bounds[] = {4, 8, 16, 24, 48};
+  int       histogram[6] = {};
+  int64_t   worst = 0;
+  uint32_t  worst_tile = 0;
+  uint64_t  previous_last = 0;
+  bool      have_previous = false;
+  for (const auto& entry : span) {
+    if (have_previous) {
+      int64_t gap = static_cast<int64_t>(entry.second.first) - static_cast<int64_t>(previous_last);
+      if (gap < 0) gap = 0;
+      int bucket = 0;
+      while (bucket < 5 && gap > bounds[bucket]) bucket++;
+      histogram[bucket]++;
+      if (gap > worst) {
+        worst      = gap;
+        worst_tile = entry.first;
+      }
+    }
+    previous_last = entry.second.second;
+    have_previous = true;
+  }
+  std::string note = format("at tile (%u, %u); gaps <=4: %d, 5-8: %d, 9-16: %d, 17-24: %d, "
+                            "25-48: %d, >48: %d",
+                            worst_tile % 256, worst_tile / 256, histogram[0], histogram[1],
+                            histogram[2], histogram[3], histogram[4], histogram[5]);
+  report("largest tile gap", static_cast<double>(worst), "clocks", "<=", 24, worst <= 24, note);
+  if (span.size() != tiles_x(frame.desc) * tiles_y(frame.desc)) {
+    Log::error("measure", format("%zu tiles had quads, expected every tile", span.size()));
+    good = false;
+  }
+  return good;
+}
+
+// Tile entries whose triangle covers no sample of the tile
+bool measure_empty_entries(TestContext& test) {
+  Harness& harness = test.harness;
+  Session& session = test.session;
+  Random&  random  = harness.random;
+  std::vector<hy_ref::Frame> frames;
+  for (int slot = 0; slot < 3; slot++) {
+    hy_ref::Frame frame = default_frame(160 + 16 * slot, 128, slot);
+    for (int index = 0; index < 1200; index++) {
+      frame.beats.push_back(random_triangle(random, frame.desc, 0.2, 24, 0, 2));
+    }
+    close_packet(frame);
+    frames.push_back(frame);
+  }
+  bool good = run_frames(test, frames, 0.0, false);
+
+  uint64_t entries = 0, empty = 0, model_empty = 0, model_entries = 0;
+  for (size_t index = 0; index < session.frames.size(); index++) {
+    const FrameCase&    entry = session.frames[index];
+    const hy_ref::Desc& desc  = entry.frame.desc;
+    std::vector<const hy_ref::Beat*> by_seq;
+    for (const auto& beat : entry.frame.beats) {
+      if (!beat.no_triangle) by_seq.push_back(&beat);
+    }
+    model_empty += entry.expected.empty_entries;
+    model_entries += entry.expected.tile_entries;
+    for (uint64_t ty = 0; ty < tiles_y(desc); ty++) {
+      for (uint64_t tx = 0; tx < tiles_x(desc); tx++) {
+        uint64_t header = desc.tile_hdr_base + 8 * (256 * ty + tx);
+        if (!session.header_written(header)) continue;
+        DecodedList list = session.decode(desc, header, desc.heap_size / 64 + 1);
+        for (uint32_t value : list.entries) {
+          uint32_t seq = harness.memory.memory().read32(desc.heap_base + 32ull * value + 28);
+          if (seq >= by_seq.size()) continue;
+          entries++;
+          if (!hy_ref::covers_any_sample(build().reference, desc, *by_seq[seq],
+                                         static_cast<uint32_t>(tx), static_cast<uint32_t>(ty))) {
+            empty++;
+          }
+        }
+      }
+    }
+  }
+  double share = entries ? 100.0 * static_cast<double>(empty) / static_cast<double>(entries) : 0;
+  std::string note = format("%llu of %llu decoded tile entries; the model lists %llu of %llu",
+                            static_cast<unsigned long long>(empty), static_cast<unsigned long long>(entries),
+                            static_cast<unsigned long long>(model_empty),
+                            static_cast<unsigned long long>(model_entries));
+  report("entries covering no sample", share, "percent", "<", 5, share < 5.0, note);
+  return good && entries > 0;
+}
+
+// Triangles inside one tile or across one tile edge, stream never idle
+bool measure_binning(TestContext& test) {
+  Harness& harness = test.harness;
+  Random&  random  = harness.random;
+  quiet_memory(harness);
+  std::vector<uint64_t> accepted;
+  harness.stream.on_accept = [&accepted](const StreamBeat&, uint64_t now) { accepted.push_back(now); };
+
+  const int     T     = build().tile_px;
+  uint32_t      side  = build().small ? 128 : 256;
+  hy_ref::Frame frame = default_frame(side, side);
+  int           count = 2000;
+  for (int index = 0; index < count; index++) {
+    int    tiles = side / T;
+    double ox    = T * (random.below(tiles - 1)) + 1;
+    double oy    = T * (random.below(tiles - 1)) + 1;
+    int    kind  = index % 4;
+    double x = ox + random.real() * (T - 6), y = oy + random.real() * (T - 6);
+    if (kind == 1) x = ox + T - 3;
+    if (kind == 2) y = oy + T - 3;
+    if (kind == 3) {
+      x = ox + T - 2.5;
+      y = oy + T - 3.5;
+      frame.beats.push_back(triangle(x, y, 7, x + 4, y + 0.5, 7, x + 0.2, y + 1.0, 7, 0));
+      continue;
+    }
+    frame.beats.push_back(triangle(x, y, 7, x + 4, y + 1, 7, x + 1, y + 4, 7, 0));
+  }
+  close_packet(frame);
+  bool good = run_frames(test, {frame}, 0.0, false);
+  if (accepted.size() < 2) return false;
+
+  double rate = static_cast<double>(accepted.size()) /
+                static_cast<double>(accepted.back() - accepted.front() + 1);
+  const hy_ref::Expected& expected = test.session.frames.back().expected;
+  double bound = build().small ? 0.4 : 0.8;
+  std::string note = format("%zu triangles, %llu tile entries; the write port bounds the top level "
+                            "near %.1f, the binner's own rate is not measured here",
+                            accepted.size(), static_cast<unsigned long long>(expected.tile_entries),
+                            bound);
+  report("binning triangles/clock", rate, "triangles/clock", ">=", 1, rate >= 1.0, note);
+  return good;
+}
+
+}  // namespace tb

@@ -1,0 +1,46 @@
+// ============================================================================
+// tb_tests.h : top-level test and measurement registry
+// ============================================================================
+
+#pragma once
+
+#include <cstdint>
+#include <string>
+#include <vector>
+
+#include "tb_frame.h"
+#include "tb_harness.h"
+
+namespace tb {
+
+struct TestContext {
+  Harness& harness;
+  Session& session;
+  uint64_t seed;
+};
+
+using TestFunction = bool (*)(TestContext&);
+
+struct TestEntry {
+  const char*  name;
+  TestFunction function;
+  bool         measurement;
+};
+
+const std::vector<TestEntry>& tests();
+
+// ============================================================================
+// Shared generators
+// ============================================================================
+
+hy_ref::Beat triangle(double x0, double y0, uint32_t z0, double x1, double y1, uint32_t z1,
+                      double x2, double y2, uint32_t z2, uint32_t state);
+hy_ref::Beat random_triangle(Random& random, const hy_ref::Desc& desc, double min_area,
+                             double max_area, uint32_t state, double margin = 8.0);
+hy_ref::StateWords random_state(Random& random, bool allow_late);
+void               randomize_backpressure(Harness& harness);
+bool               run_frames(TestContext& test, const std::vector<hy_ref::Frame>& frames,
+                              double gap = 0.0, bool counters = false);
+uint64_t           cycle_budget(const FrameCase& entry);
+
+}  // namespace tb

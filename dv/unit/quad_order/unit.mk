@@ -1,0 +1,100 @@
+# ============================================================================
+# unit.mk : quad ordering unit testbench
+# ============================================================================
+
+QO_DIR    := dv/unit/quad_order
+QO_OUT    := $(BUILD)/quad_order
+QO_RTL    := rtl/hy_pkg.sv rtl/hy_fifo.sv rtl/hy_ram_1r1w.sv $(wildcard rtl/macros/*.sv) \
+             rtl/hy_quad_order_reserve.sv rtl/hy_quad_order_link.sv \
+             rtl/hy_quad_order_pick.sv rtl/hy_quad_order.sv
+QO_SRCS   := $(QO_DIR)/tb_quad_order.cpp
+QO_VFLAGS := --cc --exe --build -O2 --assert --x-assign unique --x-initial unique \
+             -j $(NPROC) --top-module hy_quad_order -Wno-fatal -Wno-lint -Wno-style
+QO_RUN    := +verilator+rand+reset+2
+QO_SEEDS  ?= 1 2 3 4 5 6
+
+# Requests per clock in the rate run (no back pressure, no early kills,
+# shader latency 40 to 120 clocks, tiles long enough to hide the buffer turn)
+QO_MIN_RATE_large := 1.8
+QO_MIN_RATE_small := 0.9
+
+# Fault builds: each drops one rule from a copy of the link stage and is
+# built without the RTL assertions, so the testbench's own checks must fail.
+# compare: a predecessor retiring in the link clock is still linked.
+# forward: the scoreboard word written one clock earlier is not forwarded.
+QO_FAULTS      := compare forward
+QO_SED_compare := s/if (ret_valid_r\[r\] && (ret_tag_r\[r\] == reg_pred\[l\]\[p\])) begin/if (0) begin/
+QO_SED_forward := s/if (fwd_valid_r\[reg_bank\[l\]\] && (fwd_addr_r\[reg_bank\[l\]\] == reg_addr\[l\])) begin/if (0) begin/
+
+.PHONY: test-quad-order
+
+define QO_BUILD
+$(QO_OUT)/$(1)/tb_quad_order: $(QO_RTL) $(QO_SRCS)
+	@mkdir -p $(QO_OUT)/$(1)/obj
+	$(VERILATOR) $(QO_VFLAGS) $(if $(filter small,$(1)),-DHY_SMALL) \
+	  -CFLAGS "-O2 -std=c++17 $(if $(filter small,$(1)),-DHY_TB_SMALL)" \
+	  --Mdir $(QO_OUT)/$(1)/obj -o $$(abspath $$@) $(QO_RTL) $(abspath $(QO_SRCS))
+endef
+
+$(foreach b,$(BUILDS),$(eval $(call QO_BUILD,$(b))))
+
+define QO_FAULT_BUILD
+$(QO_OUT)/fault_$(1)/hy_quad_order_link.sv: rtl/hy_quad_order_link.sv
+	@mkdir -p $$(@D)
+	sed '$(QO_SED_$(1))' $$< > $$@
+	@! cmp -s $$< $$@ || { echo "quad order fault $(1) not applied"; rm -f $$@; exit 1; }
+
+$(QO_OUT)/fault_$(1)/tb_quad_order: $(QO_RTL) $(QO_SRCS) $(QO_OUT)/fault_$(1)/hy_quad_order_link.sv
+	@mkdir -p $(QO_OUT)/fault_$(1)/obj
+	$(VERILATOR) $(QO_VFLAGS) -DSYNTHESIS -CFLAGS "-O2 -std=c++17" \
+	  --Mdir $(QO_OUT)/fault_$(1)/obj -o $$(abspath $$@) \
+	  $$(subst rtl/hy_quad_order_link.sv,$(QO_OUT)/fault_$(1)/hy_quad_order_link.sv,$(QO_RTL)) \
+	  $(abspath $(QO_SRCS))
+endef
+
+$(foreach f,$(QO_FAULTS),$(eval $(call QO_FAULT_BUILD,$(f))))
+
+QO_BINS := $(foreach b,$(BUILDS),$(QO_OUT)/$(b)/tb_quad_order)
+
+QO_FAULT_BINS := $(foreach f,$(QO_FAULTS),$(QO_OUT)/fault_$(f)/tb_quad_order)
+
+# Every seed runs a fast, a slow and a race environment, each build runs the
+# rate check, and each fault build must fail on at least one of the seeds.
+test-quad-order: $(QO_BINS) $(QO_FAULT_BINS)
+	@fail=0; \
+	for bin in $(QO_BINS); do \
+	  for seed in $(QO_SEEDS); do \
+	    for mode in fast slow race; do \
+	      flag=""; [ $$mode != fast ] && flag="--$$mode"; \
+	      log=$$bin.seed$$seed.$$mode.log; \
+	      if $$bin --seed=$$seed $$flag $(QO_RUN) > $$log 2>&1; then \
+	        echo "PASS $$bin seed $$seed $$mode: $$(tail -1 $$log)"; \
+	      else \
+	        echo "FAIL $$bin seed $$seed $$mode (log $$log)"; tail -5 $$log; fail=1; \
+	      fi; \
+	    done; \
+	  done; \
+	done; \
+	for b in $(BUILDS); do \
+	  bin=$(QO_OUT)/$$b/tb_quad_order; log=$$bin.rate.log; \
+	  min=$(QO_MIN_RATE_large); [ $$b = small ] && min=$(QO_MIN_RATE_small); \
+	  if $$bin --seed=1 --rate --tiles=20 --triangles=200 --min-rate=$$min $(QO_RUN) \
+	       > $$log 2>&1; then \
+	    echo "PASS $$bin rate: $$(tail -1 $$log)"; \
+	  else \
+	    echo "FAIL $$bin rate (log $$log)"; tail -5 $$log; fail=1; \
+	  fi; \
+	done; \
+	for bin in $(QO_FAULT_BINS); do \
+	  caught=0; \
+	  for seed in $(QO_SEEDS); do \
+	    for flag in "" --race; do \
+	      if ! $$bin --seed=$$seed $$flag $(QO_RUN) > $$bin.seed$$seed$$flag.log 2>&1; then \
+	        caught=$$((caught + 1)); \
+	      fi; \
+	    done; \
+	  done; \
+	  if [ $$caught -gt 0 ]; then echo "PASS $$bin fails as expected ($$caught of 12 runs)"; \
+	  else echo "FAIL $$bin passed every seed"; fail=1; fi; \
+	done; \
+	exit $$fail

@@ -1,0 +1,508 @@
+// ============================================================================
+// hy_blend.sv : blender and color tile buffers
+// ============================================================================
+
+// Each tile buffer is split into four quad banks, and each bank into one RAM
+// per pixel. A quad writes only the pixels it covers, so two quads at one
+// position with disjoint pixels never write the same RAM word, and a later
+// quad that read a pixel before an earlier quad wrote another pixel needs no
+// forwarding. Quads that share a pixel are kept apart by the ordering unit.
+module hy_blend
+  import hy_pkg::*;
+(
+    input logic            i_clk,
+    input logic            i_rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input hy_desc_t        i_desc,
+    input hy_state_table_t i_state_table,
+
+    input logic          i_tile_start_valid,
+    input hy_tile_info_t i_tile_start,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input  logic         [LANES-1:0] i_blend_valid,
+    output logic                     o_blend_ready,
+    input  hy_blend_in_t [LANES-1:0] i_blend,
+
+    output logic [LANES-1:0]            o_retire_valid,
+    output logic [LANES-1:0][TAG_W-1:0] o_retire_tag,
+
+    input  logic         i_col_rd_valid,
+    output logic         o_col_rd_ready,
+    input  hy_tm_addr_t  i_col_rd_addr,
+    output logic         o_col_rd_data_valid,
+    output hy_tm_group_t o_col_rd_data,
+    input  logic         i_col_wr_valid,
+    output logic         o_col_wr_ready,
+    input  hy_tm_addr_t  i_col_wr_addr,
+    input  hy_tm_data_t  i_col_wr_data
+);
+
+  localparam int BANKS = 4;
+  localparam int PIXELS = 4;
+  localparam int BANK_DEPTH = QUADS_PER_TILE / BANKS;
+  localparam int BANK_AW = QUAD_IDX_W - 2;
+  localparam int PIXEL_W = SAMPLES * 32;
+
+  typedef logic [PIXELS-1:0][PIXEL_W-1:0] quad_word_t;
+
+  // Quad index {qy, qx} to bank {qy[0], qx[0]} and the row inside the bank
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [1:0] bank_of(logic [QUAD_IDX_W-1:0] quad);
+    return {quad[QUAD_W], quad[0]};
+  endfunction
+
+  function automatic logic [BANK_AW-1:0] row_of(logic [QUAD_IDX_W-1:0] quad);
+    return {quad[QUAD_IDX_W-1:QUAD_W+1], quad[QUAD_W-1:1]};
+  endfunction
+
+  // Member j of a side read group, j quads to the right of the first
+  function automatic logic [QUAD_IDX_W-1:0] member_of(logic [QUAD_IDX_W-1:0] quad, int j);
+    return {quad[QUAD_IDX_W-1:QUAD_W], quad[QUAD_W-1:0] + QUAD_W'(j)};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ==========================================================================
+  // Arbitration
+  // ==========================================================================
+
+  // A side read wins its banks against the pipeline entry only after it has
+  // waited once, then the pipeline is held for one clock. This keeps the
+  // blend ready a plain register and bounds the side read wait to two clocks.
+  logic                                    force_side_r;
+  logic                                    blend_fire;
+  logic        [LANES-1:0]                 lane_fire;
+  logic        [      3:0]                 side_rd_banks;
+  logic                                    side_rd_conflict;
+  logic                                    side_rd_fire;
+  logic                                    side_wr_conflict;
+  logic                                    side_wr_fire;
+
+  logic        [LANES-1:0]                 lane_wr_valid;
+  logic        [LANES-1:0][     BUF_W-1:0] lane_wr_buf;
+  logic        [LANES-1:0][QUAD_IDX_W-1:0] lane_wr_quad;
+  logic        [LANES-1:0][           3:0] lane_wr_pixels;
+  hy_tm_data_t [LANES-1:0]                 lane_wr_data;
+
+  assign o_blend_ready = !force_side_r;
+  assign blend_fire    = i_blend_valid[0] && o_blend_ready;
+  assign lane_fire     = blend_fire ? i_blend_valid : '0;
+
+  always_comb begin
+    side_rd_banks = '0;
+    for (int j = 0; j < LANES; j++) begin
+      side_rd_banks[bank_of(member_of(i_col_rd_addr.quad, j))] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    side_rd_conflict = 1'b0;
+    side_wr_conflict = 1'b0;
+    for (int l = 0; l < LANES; l++) begin
+      if (lane_fire[l] && i_blend[l].buf_id == i_col_rd_addr.buf_id && side_rd_banks[quad_bank(
+              i_blend[l].qx, i_blend[l].qy
+          )]) begin
+        side_rd_conflict = 1'b1;
+      end
+      if (lane_wr_valid[l] && lane_wr_buf[l] == i_col_wr_addr.buf_id && bank_of(
+              lane_wr_quad[l]
+          ) == bank_of(
+              i_col_wr_addr.quad
+          )) begin
+        side_wr_conflict = 1'b1;
+      end
+    end
+  end
+
+  assign o_col_rd_ready = !side_rd_conflict;
+  assign o_col_wr_ready = !side_wr_conflict;
+  assign side_rd_fire   = i_col_rd_valid && o_col_rd_ready;
+  assign side_wr_fire   = i_col_wr_valid && o_col_wr_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      force_side_r <= 1'b0;
+    end else begin
+      force_side_r <= i_col_rd_valid && !o_col_rd_ready;
+    end
+  end
+
+  // ==========================================================================
+  // Clear flags, one per pixel
+  // ==========================================================================
+
+  logic [TILE_BUFS-1:0][QUADS_PER_TILE-1:0][PIXELS-1:0] clear_r;
+
+  // Every tile start sets the flags. A reload then writes every quad, which
+  // clears them again.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_r <= '0;
+    end else begin
+      for (int l = 0; l < LANES; l++) begin
+        if (lane_wr_valid[l]) begin
+          clear_r[lane_wr_buf[l]][lane_wr_quad[l]] <=
+              clear_r[lane_wr_buf[l]][lane_wr_quad[l]] & ~lane_wr_pixels[l];
+        end
+      end
+      if (side_wr_fire) begin
+        clear_r[i_col_wr_addr.buf_id][i_col_wr_addr.quad] <= '0;
+      end
+      if (i_tile_start_valid) begin
+        clear_r[i_tile_start.buf_id] <= '1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Tile buffer RAMs
+  // ==========================================================================
+
+  logic       [TILE_BUFS-1:0][BANKS-1:0]              rd_en;
+  logic       [TILE_BUFS-1:0][BANKS-1:0][BANK_AW-1:0] rd_row;
+  quad_word_t [TILE_BUFS-1:0][BANKS-1:0]              rd_data;
+  logic       [TILE_BUFS-1:0][BANKS-1:0][ PIXELS-1:0] wr_en;
+  logic       [TILE_BUFS-1:0][BANKS-1:0][BANK_AW-1:0] wr_row;
+  quad_word_t [TILE_BUFS-1:0][BANKS-1:0]              wr_data;
+
+  always_comb begin
+    rd_en   = '0;
+    rd_row  = '0;
+    wr_en   = '0;
+    wr_row  = '0;
+    wr_data = '0;
+    for (int b = 0; b < TILE_BUFS; b++) begin
+      for (int k = 0; k < BANKS; k++) begin
+
+        // Reads
+        for (int j = 0; j < LANES; j++) begin
+          if (side_rd_fire && i_col_rd_addr.buf_id == BUF_W'(b) && bank_of(
+                  member_of(i_col_rd_addr.quad, j)
+              ) == 2'(k)) begin
+            rd_en[b][k]  = 1'b1;
+            rd_row[b][k] = row_of(member_of(i_col_rd_addr.quad, j));
+          end
+        end
+        for (int l = 0; l < LANES; l++) begin
+          if (lane_fire[l] && i_blend[l].buf_id == BUF_W'(b) && quad_bank(
+                  i_blend[l].qx, i_blend[l].qy
+              ) == 2'(k)) begin
+            rd_en[b][k]  = 1'b1;
+            rd_row[b][k] = row_of(quad_index(i_blend[l].qx, i_blend[l].qy));
+          end
+        end
+
+        // Writes
+        if (side_wr_fire && i_col_wr_addr.buf_id == BUF_W'(b) && bank_of(
+                i_col_wr_addr.quad
+            ) == 2'(k)) begin
+          wr_en[b][k]   = '1;
+          wr_row[b][k]  = row_of(i_col_wr_addr.quad);
+          wr_data[b][k] = i_col_wr_data;
+        end
+        for (int l = 0; l < LANES; l++) begin
+          if (lane_wr_valid[l] && lane_wr_buf[l] == BUF_W'(b) && bank_of(
+                  lane_wr_quad[l]
+              ) == 2'(k)) begin
+            wr_en[b][k]   = lane_wr_pixels[l];
+            wr_row[b][k]  = row_of(lane_wr_quad[l]);
+            wr_data[b][k] = lane_wr_data[l];
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar gb = 0; gb < TILE_BUFS; gb++) begin : g_buf
+    for (genvar gk = 0; gk < BANKS; gk++) begin : g_bank
+      for (genvar gp = 0; gp < PIXELS; gp++) begin : g_pixel
+        hy_ram_1r1w #(
+            .WIDTH(PIXEL_W),
+            .DEPTH(BANK_DEPTH)
+        ) u_ram (
+            .i_clk    (i_clk),
+            .i_rd_en  (rd_en[gb][gk]),
+            .i_rd_addr(rd_row[gb][gk]),
+            .o_rd_data(rd_data[gb][gk][gp]),
+            .i_wr_en  (wr_en[gb][gk][gp]),
+            .i_wr_addr(wr_row[gb][gk]),
+            .i_wr_data(wr_data[gb][gk][gp])
+        );
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Read data return
+  // ==========================================================================
+
+  function automatic hy_tm_data_t fill_clear(quad_word_t data, logic [PIXELS-1:0] clear,
+                                             logic [31:0] color);
+    hy_tm_data_t words;
+    for (int p = 0; p < PIXELS; p++) begin
+      for (int s = 0; s < SAMPLES; s++) begin
+        words[SAMPLES*p+s] = clear[p] ? color : data[p][32*s+:32];
+      end
+    end
+    return words;
+  endfunction
+
+  logic        [LANES-1:0][ BUF_W-1:0] lane_sel_buf_r;
+  logic        [LANES-1:0][       1:0] lane_sel_bank_r;
+  logic        [LANES-1:0][PIXELS-1:0] lane_clear_r;
+  hy_tm_data_t [LANES-1:0]             lane_dst;
+
+  logic                                side_rd_pend_r;
+  logic        [BUF_W-1:0]             side_sel_buf_r;
+  logic        [LANES-1:0][       1:0] side_sel_bank_r;
+  logic        [LANES-1:0][PIXELS-1:0] side_clear_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      lane_sel_buf_r[l]  <= i_blend[l].buf_id;
+      lane_sel_bank_r[l] <= quad_bank(i_blend[l].qx, i_blend[l].qy);
+      lane_clear_r[l]    <= clear_r[i_blend[l].buf_id][quad_index(i_blend[l].qx, i_blend[l].qy)];
+    end
+    side_sel_buf_r <= i_col_rd_addr.buf_id;
+    for (int j = 0; j < LANES; j++) begin
+      side_sel_bank_r[j] <= bank_of(member_of(i_col_rd_addr.quad, j));
+      side_clear_r[j]    <= clear_r[i_col_rd_addr.buf_id][member_of(i_col_rd_addr.quad, j)];
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      lane_dst[l] = fill_clear(rd_data[lane_sel_buf_r[l]][lane_sel_bank_r[l]], lane_clear_r[l],
+                               i_desc.clear_color);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      side_rd_pend_r      <= 1'b0;
+      o_col_rd_data_valid <= 1'b0;
+    end else begin
+      side_rd_pend_r      <= side_rd_fire;
+      o_col_rd_data_valid <= side_rd_pend_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (side_rd_pend_r) begin
+      for (int j = 0; j < LANES; j++) begin
+        o_col_rd_data[j] <= fill_clear(rd_data[side_sel_buf_r][side_sel_bank_r[j]], side_clear_r[j],
+                                       i_desc.clear_color);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Lanes
+  // ==========================================================================
+
+  for (genvar gl = 0; gl < LANES; gl++) begin : g_lane
+    hy_blend_lane u_lane (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_wide        (i_desc.fmt_rgb10a2),
+        .i_state_table (i_state_table),
+        .i_valid       (lane_fire[gl]),
+        .i_quad        (i_blend[gl]),
+        .i_dst         (lane_dst[gl]),
+        .o_wr_valid    (lane_wr_valid[gl]),
+        .o_wr_buf      (lane_wr_buf[gl]),
+        .o_wr_quad     (lane_wr_quad[gl]),
+        .o_wr_pixels   (lane_wr_pixels[gl]),
+        .o_wr_data     (lane_wr_data[gl]),
+        .o_retire_valid(o_retire_valid[gl]),
+        .o_retire_tag  (o_retire_tag[gl])
+    );
+  end
+
+`ifndef SYNTHESIS
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  // In-flight quads, for the pixel overlap check
+  logic [7:1][LANES-1:0]                 fly_valid_r;
+  logic [7:1][LANES-1:0][     BUF_W-1:0] fly_buf_r;
+  logic [7:1][LANES-1:0][QUAD_IDX_W-1:0] fly_quad_r;
+  logic [7:1][LANES-1:0][           3:0] fly_pixels_r;
+
+  function automatic logic [3:0] pixels_of(hy_cov_t cov);
+    logic [3:0] pixels;
+    for (int p = 0; p < 4; p++) begin
+      pixels[p] = (cov[SAMPLES*p+:SAMPLES] != '0);
+    end
+    return pixels;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fly_valid_r <= '0;
+    end else begin
+      fly_valid_r <= {fly_valid_r[6:1], lane_fire};
+    end
+    for (int l = 0; l < LANES; l++) begin
+      fly_buf_r[1][l]    <= i_blend[l].buf_id;
+      fly_quad_r[1][l]   <= quad_index(i_blend[l].qx, i_blend[l].qy);
+      fly_pixels_r[1][l] <= pixels_of(i_blend[l].cov);
+    end
+    for (int s = 2; s <= 7; s++) begin
+      fly_buf_r[s]    <= fly_buf_r[s-1];
+      fly_quad_r[s]   <= fly_quad_r[s-1];
+      fly_pixels_r[s] <= fly_pixels_r[s-1];
+    end
+  end
+
+  logic pixel_overlap;
+
+  // A quad entering must share no covered pixel with a quad not yet written
+  always_comb begin
+    pixel_overlap = 1'b0;
+    for (int l = 0; l < LANES; l++) begin
+      for (int s = 1; s <= 6; s++) begin
+        for (int m = 0; m < LANES; m++) begin
+          if (lane_fire[l] && fly_valid_r[s][m] && fly_buf_r[s][m] == i_blend[l].buf_id
+              && fly_quad_r[s][m] == quad_index(
+                  i_blend[l].qx, i_blend[l].qy
+              ) && (fly_pixels_r[s][m] & pixels_of(
+                  i_blend[l].cov
+              )) != '0) begin
+            pixel_overlap = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  logic [TILE_BUFS-1:0][BANKS-1:0][2:0] rd_users;
+  logic [TILE_BUFS-1:0][BANKS-1:0][2:0] wr_users;
+
+  always_comb begin
+    rd_users = '0;
+    wr_users = '0;
+    for (int b = 0; b < TILE_BUFS; b++) begin
+      for (int k = 0; k < BANKS; k++) begin
+        for (int j = 0; j < LANES; j++) begin
+          rd_users[b][k] += 3'(side_rd_fire && i_col_rd_addr.buf_id == BUF_W'(b) &&
+                               bank_of(member_of(i_col_rd_addr.quad, j)) == 2'(k));
+        end
+        wr_users[b][k] = 3'(side_wr_fire && i_col_wr_addr.buf_id == BUF_W'(b) &&
+                            bank_of(i_col_wr_addr.quad) == 2'(k));
+        for (int l = 0; l < LANES; l++) begin
+          rd_users[b][k] += 3'(lane_fire[l] && i_blend[l].buf_id == BUF_W'(b) && quad_bank(
+              i_blend[l].qx, i_blend[l].qy
+          ) == 2'(k));
+          wr_users[b][k] += 3'(lane_wr_valid[l] && lane_wr_buf[l] == BUF_W'(b) && bank_of(
+              lane_wr_quad[l]
+          ) == 2'(k));
+        end
+      end
+    end
+  end
+
+  logic one_reader_per_bank;
+  logic one_writer_per_bank;
+
+  always_comb begin
+    one_reader_per_bank = 1'b1;
+    one_writer_per_bank = 1'b1;
+    for (int b = 0; b < TILE_BUFS; b++) begin
+      for (int k = 0; k < BANKS; k++) begin
+        if (rd_users[b][k] > 3'd1) one_reader_per_bank = 1'b0;
+        if (wr_users[b][k] > 3'd1) one_writer_per_bank = 1'b0;
+      end
+    end
+  end
+
+  property p_lane0_first;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_blend_valid != '0) |-> i_blend_valid[0];
+  endproperty
+  assert property (p_lane0_first);
+
+  property p_blend_hold;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (i_blend_valid[0] && !o_blend_ready) |=> (i_blend_valid == $past(
+        i_blend_valid
+    )) && (i_blend == $past(
+        i_blend
+    ));
+  endproperty
+  assert property (p_blend_hold);
+
+  property p_rd_hold;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (i_col_rd_valid && !o_col_rd_ready) |=> i_col_rd_valid
+                                            && (i_col_rd_addr == $past(
+        i_col_rd_addr
+    ));
+  endproperty
+  assert property (p_rd_hold);
+
+  // A side read refused once is taken in the next clock
+  property p_rd_wait_bound;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_col_rd_valid && !o_col_rd_ready) |=> o_col_rd_ready;
+  endproperty
+  assert property (p_rd_wait_bound);
+
+  // A group starts at a quad x that is a multiple of LANES
+  property p_rd_group_aligned;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      i_col_rd_valid |-> (int'(i_col_rd_addr.quad[QUAD_W-1:0]) % LANES) == 0;
+  endproperty
+  assert property (p_rd_group_aligned);
+
+  property p_wr_hold;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (i_col_wr_valid && !o_col_wr_ready) |=> i_col_wr_valid
+                                            && (i_col_wr_addr == $past(
+        i_col_wr_addr
+    )) && (i_col_wr_data == $past(
+        i_col_wr_data
+    ));
+  endproperty
+  assert property (p_wr_hold);
+
+  property p_one_reader;
+    @(posedge i_clk) disable iff (!i_rst_n) one_reader_per_bank;
+  endproperty
+  assert property (p_one_reader);
+
+  property p_one_writer;
+    @(posedge i_clk) disable iff (!i_rst_n) one_writer_per_bank;
+  endproperty
+  assert property (p_one_writer);
+
+  property p_no_pixel_overlap;
+    @(posedge i_clk) disable iff (!i_rst_n) !pixel_overlap;
+  endproperty
+  assert property (p_no_pixel_overlap);
+
+  for (genvar gl = 0; gl < LANES; gl++) begin : g_retire_check
+    property p_retire_after_fire;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        lane_fire[gl] |-> ##7 (o_retire_valid[gl] && o_retire_tag[gl] == $past(
+          i_blend[gl].tag, 7
+      ));
+    endproperty
+    assert property (p_retire_after_fire);
+
+    property p_retire_only_fired;
+      @(posedge i_clk) disable iff (!i_rst_n) o_retire_valid[gl] |-> $past(
+          lane_fire[gl], 7
+      );
+    endproperty
+    assert property (p_retire_only_fired);
+  end
+
+  // The tile start may only claim a buffer with nothing in flight
+  property p_start_idle_buffer;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      i_tile_start_valid |-> !(i_col_wr_valid && i_col_wr_addr.buf_id == i_tile_start.buf_id);
+  endproperty
+  assert property (p_start_idle_buffer);
+`endif
+
+endmodule

@@ -1,0 +1,270 @@
+// ============================================================================
+// hy_quad_order.sv : quad ordering unit
+// ============================================================================
+
+module hy_quad_order
+  import hy_pkg::*;
+(
+    input logic            i_clk,
+    input logic            i_rst_n,
+    input hy_state_table_t i_state_table,
+
+    // Rasterizer
+    input  logic     [LANES-1:0] i_quad_valid,
+    output logic                 o_quad_ready,
+    input  hy_quad_t [LANES-1:0] i_quad,
+
+    // Depth pipeline, early test
+    output logic          [LANES-1:0] o_tquad_valid,
+    input  logic                      i_tquad_ready,
+    output hy_tquad_t     [LANES-1:0] o_tquad,
+    output logic                      o_tile_start_valid,
+    output hy_tile_info_t             o_tile_start,
+    input  logic                      i_reload_done,
+    input  logic          [LANES-1:0] i_early_valid,
+    output logic                      o_early_ready,
+    input  hy_tquad_t     [LANES-1:0] i_early,
+
+    // Shader
+    output logic        [LANES-1:0] o_shd_req_valid,
+    input  logic        [LANES-1:0] i_shd_req_ready,
+    output hy_shd_req_t [LANES-1:0] o_shd_req,
+    input  logic        [LANES-1:0] i_shd_rsp_valid,
+    output logic        [LANES-1:0] o_shd_rsp_ready,
+    input  hy_shd_rsp_t [LANES-1:0] i_shd_rsp,
+
+    // Late depth and blend
+    output logic      [LANES-1:0]            o_ready_valid,
+    input  logic                             i_ready_ready,
+    output hy_ready_t [LANES-1:0]            o_ready,
+    input  logic      [LANES-1:0]            i_retire_valid,
+    input  logic      [LANES-1:0][TAG_W-1:0] i_retire_tag,
+
+    // Block and tile state
+    output hy_block_flags_t             o_late_busy,
+    output hy_block_flags_t             o_blk_busy,
+    output logic                        o_tile_end_valid,
+    output hy_tile_info_t               o_tile_end,
+    input  logic                        i_buf_free_valid,
+    input  logic            [BUF_W-1:0] i_buf_free_id,
+    output logic                        o_rsp_err
+);
+
+  localparam int RELEASES = 2 * LANES;
+  localparam int COUNT_W = TAG_W + 1;
+
+  // ==========================================================================
+  // Reservation
+  // ==========================================================================
+
+  logic [RELEASES-1:0]                  release_valid;
+  logic [RELEASES-1:0][      TAG_W-1:0] release_tag;
+  logic [   LANES-1:0]                  up_valid;
+  logic [   LANES-1:0][      BUF_W-1:0] up_buf;
+  logic [   LANES-1:0][BLOCK_IDX_W-1:0] up_block;
+  logic [   LANES-1:0]                  up_late;
+
+  hy_quad_order_reserve u_reserve (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_state_table     (i_state_table),
+      .i_quad_valid      (i_quad_valid),
+      .o_quad_ready      (o_quad_ready),
+      .i_quad            (i_quad),
+      .o_tquad_valid     (o_tquad_valid),
+      .i_tquad_ready     (i_tquad_ready),
+      .o_tquad           (o_tquad),
+      .o_tile_start_valid(o_tile_start_valid),
+      .o_tile_start      (o_tile_start),
+      .i_reload_done     (i_reload_done),
+      .i_buf_free_valid  (i_buf_free_valid),
+      .i_buf_free_id     (i_buf_free_id),
+      .i_late_busy       (o_late_busy),
+      .i_release_valid   (release_valid),
+      .i_release_tag     (release_tag),
+      .o_count_valid     (up_valid),
+      .o_count_buf       (up_buf),
+      .o_count_block     (up_block),
+      .o_count_late      (up_late)
+  );
+
+  // ==========================================================================
+  // Registration and retirement
+  // ==========================================================================
+
+  logic      [   LANES-1:0]                  register_valid;
+  hy_tquad_t [   LANES-1:0]                  register;
+  logic      [RELEASES-1:0]                  down_valid;
+  logic      [RELEASES-1:0][      BUF_W-1:0] down_buf;
+  logic      [RELEASES-1:0][BLOCK_IDX_W-1:0] down_block;
+  logic      [RELEASES-1:0]                  down_late;
+  logic      [    TAGS-1:0]                  waiting;
+
+  hy_quad_order_link u_link (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_early_valid   (i_early_valid),
+      .o_early_ready   (o_early_ready),
+      .i_early         (i_early),
+      .o_shd_req_valid (o_shd_req_valid),
+      .i_shd_req_ready (i_shd_req_ready),
+      .o_shd_req       (o_shd_req),
+      .i_retire_valid  (i_retire_valid),
+      .i_retire_tag    (i_retire_tag),
+      .o_register_valid(register_valid),
+      .o_register      (register),
+      .o_tile_end_valid(o_tile_end_valid),
+      .o_tile_end      (o_tile_end),
+      .o_release_valid (release_valid),
+      .o_release_tag   (release_tag),
+      .o_done_valid    (down_valid),
+      .o_done_buf      (down_buf),
+      .o_done_block    (down_block),
+      .o_done_late     (down_late),
+      .o_waiting       (waiting)
+  );
+
+  // ==========================================================================
+  // Shader responses
+  // ==========================================================================
+
+  // A tag is at the shader from its request handshake to its response
+  logic [TAGS-1:0] at_shader_r;
+  logic [TAGS-1:0] returned_r;
+  logic [LANES-1:0] rsp_ok;
+  logic [LANES-1:0] pick_valid;
+  logic [LANES-1:0][TAG_W-1:0] pick_tag;
+
+  assign o_shd_rsp_ready = {LANES{i_rst_n}};
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      logic [TAG_W-1:0] tag;
+      tag = TAG_W'(i_shd_rsp[l].tag);
+      rsp_ok[l] = i_shd_rsp_valid[l] && at_shader_r[tag] && (TAG_W >= 8 ||
+                  (i_shd_rsp[l].tag >> TAG_W) == '0);
+      if (LANES > 1 && (int'(tag[0]) != l)) begin
+        rsp_ok[l] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      at_shader_r <= '0;
+      returned_r  <= '0;
+      o_rsp_err   <= 1'b0;
+    end else begin
+      o_rsp_err <= ((i_shd_rsp_valid & ~rsp_ok) != '0);
+      for (int l = 0; l < LANES; l++) begin
+        if (o_shd_req_valid[l] && i_shd_req_ready[l]) begin
+          at_shader_r[TAG_W'(o_shd_req[l].tag)] <= 1'b1;
+        end
+        if (rsp_ok[l]) begin
+          at_shader_r[TAG_W'(i_shd_rsp[l].tag)] <= 1'b0;
+          returned_r[TAG_W'(i_shd_rsp[l].tag)]  <= 1'b1;
+        end
+        if (pick_valid[l]) begin
+          returned_r[pick_tag[l]] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Ready pick
+  // ==========================================================================
+
+  hy_quad_order_pick u_pick (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_register_valid(register_valid),
+      .i_register      (register),
+      .i_rsp_valid     (rsp_ok),
+      .i_rsp           (i_shd_rsp),
+      .i_ready_tags    (returned_r & ~waiting),
+      .o_pick_valid    (pick_valid),
+      .o_pick_tag      (pick_tag),
+      .o_ready_valid   (o_ready_valid),
+      .i_ready_ready   (i_ready_ready),
+      .o_ready         (o_ready)
+  );
+
+  // ==========================================================================
+  // Block counts
+  // ==========================================================================
+
+  // Quads between reservation and retirement (or early kill), and the late
+  // ones among them, per block of each tile buffer
+  logic [TILE_BUFS-1:0][BLOCKS-1:0][COUNT_W-1:0] block_count_r;
+  logic [TILE_BUFS-1:0][BLOCKS-1:0][COUNT_W-1:0] late_count_r;
+
+  logic [TILE_BUFS-1:0][BLOCKS-1:0][COUNT_W-1:0] block_count_nxt;
+  logic [TILE_BUFS-1:0][BLOCKS-1:0][COUNT_W-1:0] late_count_nxt;
+
+  always_comb begin
+    block_count_nxt = block_count_r;
+    late_count_nxt  = late_count_r;
+    for (int l = 0; l < LANES; l++) begin
+      if (up_valid[l]) begin
+        block_count_nxt[up_buf[l]][up_block[l]] += 1'b1;
+        late_count_nxt[up_buf[l]][up_block[l]] += COUNT_W'(up_late[l]);
+      end
+    end
+    for (int r = 0; r < RELEASES; r++) begin
+      if (down_valid[r]) begin
+        block_count_nxt[down_buf[r]][down_block[r]] -= 1'b1;
+        late_count_nxt[down_buf[r]][down_block[r]] -= COUNT_W'(down_late[r]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      block_count_r <= '0;
+      late_count_r  <= '0;
+    end else begin
+      block_count_r <= block_count_nxt;
+      late_count_r  <= late_count_nxt;
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < TILE_BUFS; b++) begin
+      for (int k = 0; k < BLOCKS; k++) begin
+        o_blk_busy[b][k]  = (block_count_r[b][k] != '0);
+        o_late_busy[b][k] = (late_count_r[b][k] != '0);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n) begin
+      for (int b = 0; b < TILE_BUFS; b++) begin
+        for (int k = 0; k < BLOCKS; k++) begin
+          assert (late_count_r[b][k] <= block_count_r[b][k])
+          else $error("hy_quad_order: late count above block count");
+          assert (block_count_r[b][k] <= COUNT_W'(TAGS))
+          else $error("hy_quad_order: block count out of range");
+        end
+      end
+      for (int t = 0; t < TAGS; t++) begin
+        assert (!(at_shader_r[t] && returned_r[t]))
+        else $error("hy_quad_order: tag %0d both at the shader and returned", t);
+      end
+      for (int l = 0; l < LANES; l++) begin
+        if (o_shd_req_valid[l] && i_shd_req_ready[l]) begin
+          assert (!at_shader_r[TAG_W'(o_shd_req[l].tag)] && !returned_r[TAG_W'(o_shd_req[l].tag)])
+          else $error("hy_quad_order: request of a tag in flight");
+        end
+      end
+    end
+  end
+`endif
+
+endmodule
