@@ -46,7 +46,7 @@ include dv/tb/tb.mk
 -include dv/unit/quad_order/unit.mk
 -include dv/unit/list_manager/unit.mk
 
-test: test-ref test-top measure
+test: test-ref test-list-manager test-quad-order test-top measure
 
 # ----------------------------------------------------------------------------
 # Protocol models (outside CI)

@@ -35,19 +35,19 @@ The findings of the first review are listed in the following table.
      - High
      - A tile has work when its tile bit or its group bit is set. The tile
        header is read only when its bit is set.
-     - STATUS
+     - review_dr1, group_level
    * - DR-2
      - Tags from one free list give both quads of a raster pair the same lane
        half of the time, so the rate falls to about 1.5 quads per clock.
      - High
      - One free list per lane, and the tag's low bit is the lane.
-     - STATUS
+     - make measure (throughput); assertion p_pair_two_lanes in hy_quad_order_reserve
    * - DR-3
      - Two returns on different lanes write one bank of the in-flight table.
      - High
      - A response returns on its request's lane and the payload table is
        banked by lane.
-     - STATUS
+     - make measure (throughput); the testbench shader model returns on the request lane and shader_errors sends a wrong-lane response
    * - DR-4
      - Two quads with disjoint pixels at one position are picked together or
        back to back, and the later write restores stale samples. Two picks in
@@ -55,73 +55,73 @@ The findings of the first review are listed in the following table.
      - High
      - Lane 1's pick lies in another quad bank than lane 0's. The late depth
        and blend pipelines forward or stall on a word in flight.
-     - STATUS
+     - review_dr4; assertions p_pick_banks (hy_quad_order_pick) and p_one_writer (hy_blend)
    * - DR-5
      - The coarse test of a block reads bounds that an earlier triangle's
        quads have not yet widened, and rejects a visible triangle.
      - High
      - A per-block count of pending triangles, and the coarse test is skipped
        while it or the late count is nonzero.
-     - STATUS
+     - review_dr5
    * - DR-6
      - A tightening by an earlier triangle drops a later triangle's widening,
        so an EQUAL color pass is rejected.
      - Medium
      - Tightening only when no other triangle's quad entered the block since
        the tightening triangle's first quad there.
-     - STATUS
+     - review_dr6
    * - DR-7
      - Exhaustion found after later entries were accepted loses them.
      - High
      - In-order heap reservation at the queue input; a refused entry is held
        by the binner.
-     - STATUS
+     - review_dr7 (fails in the large build, known issue), exhaustion, make test-list-manager
    * - DR-8
      - A dropped link write leaves a backward link and the scheduler loops.
      - High
      - A link must point above the current chunk and not past the tail.
-     - STATUS
+     - review_dr8 (fails, known issue)
    * - DR-9
      - A tile's end signalled at dispatch of its last triangle lets blocks
        resolve before their quads land.
      - High
      - An in-band end token, and block counts raised at tag reservation and
        lowered at retirement or release.
-     - STATUS
+     - review_dr9
    * - DR-10
      - Write combining overwrites entries written before an eviction.
      - High
      - A valid bit per word, strobes equal to the mask, a beat full only when
        every word is valid.
-     - STATUS
+     - make test-list-manager (two-line cache); review_dr10 (fails on header read ordering, known issue)
    * - DR-11
      - Two tile buffers cannot hide a 16x16 tile's drain in the small build.
      - High
      - Three tile buffers in the small build, claimed at the first quad.
-     - STATUS
+     - make measure (tile_gap, throughput)
    * - DR-12
      - Walking every sub-block is too slow for small triangles.
      - High
      - Sub-block corner tests at the block stage and a short paired queue.
-     - STATUS
+     - make measure (throughput)
    * - DR-13
      - Early kills and tile gaps eat the throughput margin.
      - Medium
      - The throughput workload kills no quad, the random-order rate is
        reported beside it, and tiles follow without draining.
-     - STATUS
+     - make measure (throughput, throughput_random_depth, tile_gap)
    * - DR-14
      - A two-tile sliver in a 2x2 tile box takes two clocks.
      - Medium
      - A 2x2 candidate window per clock and four list-manager banks.
-     - STATUS
+     - Not yet measured by a committed test (the binner rate run belongs to the binning work still open)
    * - DR-15
      - The write port bounds top-level binning at 0.8 (large) and 0.4 (small)
        triangles per clock.
      - Medium
      - None in the architecture. The binner's own rate is the target and the
        top-level rate is reported beside it.
-     - STATUS
+     - make measure (binning_rate) reports the top-level rate; the binner's own rate is not yet measured by a committed test
 
 Second review
 =============
@@ -144,32 +144,32 @@ following table.
      - High
      - The buffer is claimed before tag reservation. A tile's first quad
        waits ahead of reservation until its buffer is free.
-     - STATUS
+     - review_dr16
    * - DR-17
      - The coarse test of a new tile reads the bounds left by the previous
        tile in the same buffer, before the claim resets them.
      - High
      - Coarse rejection is off for a tile until its buffer is claimed and
        its bounds are reset (live flag and tile sequence number).
-     - STATUS
+     - review_dr17
    * - DR-18
      - A depth-writing shader's triangle is coarse-rejected on its
        interpolated depth.
      - High
      - The coarse test is skipped when the state has shader_writes_depth.
-     - STATUS
+     - review_dr18
    * - DR-19
      - Writing render states for a queued frame changes the frame being
        rendered.
      - High
      - Render states are captured with the descriptor at the push.
-     - STATUS
+     - review_dr19, two_frames
    * - DR-20
      - Tiles with no work are left out of the requested depth-stencil store.
      - Medium
      - Clear-only tiles also write CLEAR_DS to every sample when STORE_DS is
        set.
-     - STATUS
+     - review_dr20, store_ds_empty
    * - DR-21
      - A block accepted without a covered quad leaks its pending count, so the
        coarse test stays off, and a wrapping count could reject a visible
@@ -177,4 +177,4 @@ following table.
      - Medium
      - The rasterizer lowers the count itself when an accepted block yields
        no quad.
-     - STATUS
+     - review_dr21

@@ -424,7 +424,6 @@ ruleset offer : offer_t; deliver : 0..2 do
               if linked then
                 if isundefined(reg1.read_tag[p]) then
                   -- The flop was set after the RAM read: a stale tag
-                  linked := false;
                   error "scoreboard tag read before its write";
                 else
                   predecessor := reg1.read_tag[p];

@@ -905,7 +905,39 @@ bool test_shader_errors(TestContext& test) {
   return good && Log::errors() == 0;
 }
 
+// Frames from files, as written by +dump_frames, given with +frames=A,B
+bool replay(TestContext& test, const std::string& list) {
+  std::vector<hy_ref::Frame> frames;
+  size_t                     start = 0;
+  while (start < list.size()) {
+    size_t        end  = list.find(',', start);
+    std::string   path = list.substr(start, end == std::string::npos ? std::string::npos : end - start);
+    hy_ref::Frame frame;
+    if (!read_frame(path, frame)) {
+      Log::error("harness", "cannot read frame file " + path);
+      return false;
+    }
+    frames.push_back(frame);
+    if (end == std::string::npos) break;
+    start = end + 1;
+  }
+  if (frames.empty()) {
+    Log::error("harness", "replay needs +frames=FILE");
+    return false;
+  }
+  return run_frames(test, frames);
+}
+
+bool test_replay(TestContext& test) { return replay(test, frame_files); }
+
+// A tile of the second frame after a frame that rendered into the same buffer
+bool test_two_frame_bounds(TestContext& test) {
+  return replay(test, "dv/tests/cases/two_frame_bounds_0.frame,dv/tests/cases/two_frame_bounds_1.frame");
+}
+
 }  // namespace
+
+std::string frame_files;
 
 // ============================================================================
 // Registry
@@ -941,13 +973,20 @@ const std::vector<TestEntry>& tests() {
       {"shader_errors", test_shader_errors, false},
       {"counters", test_counters, false},
       {"random", test_random, false},
+      {"replay", test_replay, false},
+      {"two_frame_bounds", test_two_frame_bounds, false},
       {"throughput", measure_throughput, true},
       {"throughput_random_depth", measure_throughput_random, true},
       {"tile_gap", measure_tile_gap, true},
       {"empty_entries", measure_empty_entries, true},
       {"binning_rate", measure_binning, true},
   };
-  return list;
+  static const std::vector<TestEntry> all = [] {
+    std::vector<TestEntry> joined = list;
+    for (const TestEntry& entry : review_tests()) joined.push_back(entry);
+    return joined;
+  }();
+  return all;
 }
 
 }  // namespace tb

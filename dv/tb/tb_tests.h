@@ -29,6 +29,11 @@ struct TestEntry {
 
 const std::vector<TestEntry>& tests();
 
+extern std::string frame_files;
+
+// Directed cases of the design review record
+const std::vector<TestEntry>& review_tests();
+
 // ============================================================================
 // Shared generators
 // ============================================================================

@@ -1,0 +1,350 @@
+=====================
+Quad Ordering Unit
+=====================
+
+.. sectnum::
+
+The quad ordering unit (``hy_quad_order``) lets the shader cluster return
+quads in any order while every pixel sees its depth tests and blends in
+submission order. A quad reserves an in-flight tag before the depth pipeline.
+After the early test it registers against a per-pixel scoreboard, which holds
+for each pixel of each tile buffer the tag of the youngest quad in flight
+there. The new quad is linked as the successor of each such predecessor and
+gets a wait bit for that pixel. The quad is then sent to the shader. Once it
+has returned and all its wait bits are clear it is ready, a picker sends it to
+the late depth port, and when the blender reports its color write complete
+it retires. Retirement clears, pixel by pixel, the successor's wait bit or,
+where there is no successor, the scoreboard entry. The tag then returns to
+its free list.
+
+Early and late mode, the tile buffer claim and the per-block counts are
+decided at reservation, in raster order. The unit is split into three
+submodules, listed in the following table.
+
+==========================  ================================================
+Module                      Contents
+==========================  ================================================
+``hy_quad_order``           Response check, tag state, block counts
+``hy_quad_order_reserve``   Buffer claim, free lists, mode choice
+``hy_quad_order_link``      Registration, scoreboard, links, retirement
+``hy_quad_order_pick``      Quad and payload tables, pickers, output stage
+==========================  ================================================
+
+Ports
+=====
+
+The ports are listed in the following table. ``L`` is the number of lanes
+(2 in the large build, 1 in the small one). Every multi-lane valid-ready port
+carries one beat per transfer: bit 0 of the valid vector is the beat valid,
+the other bits mark the lanes present, and one ready serves the beat.
+
+========================  ===  =====================  ============================================
+Port                      Dir  Type                   Description
+========================  ===  =====================  ============================================
+``i_state_table``         in   ``hy_state_table_t``   Render states, for the late test choice
+``i_quad*``               in   L x ``hy_quad_t``      Rasterizer quads and end tokens
+``o_tquad*``              out  L x ``hy_tquad_t``     Tagged quads to the early test
+``o_tile_start*``         out  ``hy_tile_info_t``     Pulse when a tile claims its buffer
+``i_reload_done``         in   1                      Reload of the claimed buffer finished
+``i_early*``              in   L x ``hy_tquad_t``     Early test results, end tokens
+``o_shd_req*``            out  L x ``hy_shd_req_t``   Shader requests, lane = tag bit 0
+``i_shd_rsp*``            in   L x ``hy_shd_rsp_t``   Shader responses, ready high out of reset
+``o_ready*``              out  L x ``hy_ready_t``     Ready quads to the late depth port
+``i_retire_valid/tag``    in   L x tag                Color write complete, any tag on any lane
+``o_late_busy``           out  buffers x blocks       A late quad is in flight in the block
+``o_blk_busy``            out  buffers x blocks       A quad is in flight in the block
+``o_tile_end*``           out  ``hy_tile_info_t``     Pulse when an end token passes registration
+``i_buf_free_valid/id``   in   1, buffer              Writeback released the buffer
+``o_rsp_err``             out  1                      Pulse for an ignored response
+========================  ===  =====================  ============================================
+
+Operation
+=========
+
+Reservation
+-----------
+
+A beat whose lane 0 quad has ``tile_first`` set claims its tile buffer, but
+only when the buffer is free. The claim raises ``o_tile_start_valid`` one
+clock later. A tile with ``op.reload`` set takes no beat until
+``i_reload_done``. The buffer stays busy until ``i_buf_free_valid`` names it,
+so the block counts of a buffer only ever belong to one tile. The end token
+closes the claim.
+
+Each lane has a free bitmap of ``TAGS/L`` tags, and the lowest free tag is
+kept ready in a next-tag register. A pair takes one tag of each lane, so bit 0
+of the tag is the lane that will carry its shader request. A lone quad takes
+tags of the two lanes alternately, and always travels on position 0 of the
+beat. A quad is late when its render state needs the late test or when the
+block's late count is nonzero, and every accepted quad raises its block's
+count (and late count).
+
+Registration
+------------
+
+The scoreboard tags are kept in four RAMs, one per quad bank, with one word of
+four tags per quad. The word is read in the clock the early beat is taken.
+One clock later the link stage forms the predecessor of each covered pixel,
+links, writes the scoreboard word back and pushes the shader request. The two
+quads of a beat lie in different quad banks, so each bank sees at most one
+read and one write per clock. A quad whose early coverage is empty releases
+its tag in the link stage and lowers its block count. The end token raises
+``o_tile_end_valid`` from the link stage.
+
+Return, pick and retirement
+---------------------------
+
+A response is accepted when its tag is at the shader and arrived on the lane
+of its request. Its payload is written into the lane's payload RAM and the
+tag's returned bit is set. Any other response is dropped and pulses
+``o_rsp_err``.
+
+Each lane has one rotating picker per quad bank. The first choice of bank
+alternates between the lanes every clock, and the second lane picks from the
+other banks, so the two picks of one clock never share a quad bank. A lone
+pick of lane 1 leaves on position 0. The quad and payload RAMs are read in the
+pick clock, and their outputs hold the beat while ``i_ready_ready`` is low.
+
+Retirement inputs are registered, and the retirement stage acts on them one
+clock later. It reads the retiring tag's pixels and successors from flops,
+clears the successors' wait bits or the scoreboard valid bits, lowers the
+block counts and frees the tag.
+
+Tables
+======
+
+The tables are listed in the following table, with their sizes in the large
+build.
+
+=========================  ===================  ==================================
+Table                      Size                 Storage
+=========================  ===================  ==================================
+Scoreboard tags            4 x 128 x 32 bits    ``hy_ram_1r1w`` per quad bank
+Scoreboard valid           2 x 256 x 4 bits     Flops
+Successor tag and valid    4 x 256 x 9 bits     Flops, one table per pixel
+Wait bits                  256 x 4 bits         Flops
+Tag info (retirement)      256 x 19 bits        Flops
+Quad table                 2 x 128 x 417 bits   ``hy_ram_1r1w`` per lane
+Payload table              2 x 128 x 356 bits   ``hy_ram_1r1w`` per lane
+Free lists                 2 x 128 bits         Flops
+Block and late counts      2 x 16 x 2 x 9 bits  Flops
+=========================  ===================  ==================================
+
+Every successor table is 2,304 bits and takes up to two links and two resets
+per clock, so it is kept in flops.
+
+Ordering rules
+==============
+
+The rules below were fixed by the protocol models, and the RTL
+follows them.
+
+1. Reservation, the buffer claim and the late or early choice happen at one
+   in-order stage before the depth pipeline. A demoted quad raises the late
+   count like a quad that must be tested late, and the count falls at
+   retirement.
+2. A tile's first quad (or its end token, for a tile without quads) waits
+   until its buffer is free.
+3. The scoreboard tag word is read in the clock the beat is taken and used one
+   clock later. The word written by the link stage in between is forwarded
+   from a register, because the RAM returns the old word in that clock.
+4. The scoreboard valid bits are flops and are read in the link stage, not
+   with the tag word, so a retirement in the clock between read and link is
+   seen.
+5. A predecessor whose tag is in the retirement stage in the same clock is not
+   linked, and the new quad gets no wait bit for that pixel. This resolves
+   registration and retirement meeting on one predecessor.
+6. Where retirement clears a scoreboard valid bit and registration sets it in
+   the same clock, the set wins.
+7. Retirement reads successor links from the flops as they were at the start
+   of the clock. A link written in the same clock is never the retiring
+   quad's, because of rule 5.
+8. Registration clears the new tag's successor links, so stale links of an
+   earlier use of the tag are never followed.
+9. A discarded or late-killed pixel retires in order like any other.
+
+Protocol models
+===============
+
+Two Murphi models check the protocol. ``make model`` generates both with
+rumur, compiles them with ``-O2 -mcx16`` and runs them, and fails when either
+finds an error or runs past ``MODEL_TIMEOUT`` (600 s). It then runs six fault
+variants, each with one design rule switched off, and fails unless each gives
+a counterexample.
+
+Both models check the same properties. Each tag has exactly one owner. Depth
+tests at a pixel happen in submission order, and so do blends (checked
+against a ghost queue per pixel, filled at reservation). Nothing is lost or
+duplicated: the queues are empty and the scoreboard clear when a buffer is
+freed, and the counts equal the live quads. Wait bits sit only on live
+successors of live predecessors, and the scoreboard holds only live tails.
+Every quad eventually retires: from every reachable state a state with no
+quad in flight is reachable.
+
+The models and their results are listed in the following table. Times were
+measured on an 8-thread host with a load average of about 25 from other jobs
+(the pipeline model took 190 s on the idle host).
+
+=====================  =================================================  ===========  ======
+Model                  Size                                               States       Time
+=====================  =================================================  ===========  ======
+``hy_order_msg.m``     3 tags, 2 pixels, 2 buffers, depth queue of 4      1,193,564    126 s
+``hy_order_pipe.m``    3 tags on 2 lanes, 2 pixels, 2 buffers, queue 1    3,069,297    257 s
+=====================  =================================================  ===========  ======
+
+Message model
+-------------
+
+The message model has one rule per message: reservation (any free tag, any
+coverage, forced late or not), end token, early test and registration (any
+surviving coverage), shader return (any order, any discard mask), pick, blend
+completion and retirement (any order), and buffer release. A message that a
+tag or buffer state does not expect is an assertion failure. Tags form a
+scalarset, and the fields of free tags are undefined.
+
+It leaves out timing (registration and retirement are atomic, which the
+pipeline model covers), lanes, the payload data and the depth values (only the
+order of tests is checked), the coarse bounds, and reset. Both pixels lie in
+one quad and one 8x8 block, so demotion is checked only for quads in one
+block.
+
+Pipeline model
+--------------
+
+One rule is one clock of the RTL as built: reservation with the per-lane
+next-tag registers and free bitmaps, a one-entry depth queue, the scoreboard
+read clock, the link stage with forwarding, the registered retirement
+stage, and the rotating pickers. The environment chooses the raster offer,
+the depth queue output (all pixels killed or kept), shader returns and blend
+completions. The model calls the scoreboard read clock REG0 and the link stage
+REG1.
+
+To stay under five minutes it leaves out the following. There are no late
+quads and no demotion (the message model covers them). The early test kills
+all pixels of a quad or none. Both pixels lie in one quad bank, so at most one
+quad registers and one is picked per clock. Raster offers that reservation
+would stall are not modeled, because they change no state. Shader requests
+and ready quads are never back-pressured. Picker fairness is not checked (the
+model has no bound on the wait of a ready quad).
+
+Two errors in the pipeline model itself were found and fixed while writing it:
+the early survive mask was not limited to the quad's coverage, and retirement
+read a link written earlier in the same rule, which hid the fault of rule 5.
+
+Counterexamples and directed tests
+==================================
+
+Each fault variant of ``make model`` gives a counterexample of the kind in
+the following table. The search is multithreaded, so the first error reported
+can differ between runs (the claim fault also shows as an unexpected end
+token). These are the directed test cases for the unit and top-level
+testbenches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Rule off
+     - Counterexample
+     - Directed test
+   * - Demotion (1)
+     - Quad A, late, covers pixel p. Quad B, early-capable, covers p in the
+       same block. B is tested early before A's late test.
+     - Depth-writing shader at p followed by an early state at p, A's shader
+       held long. B must be tested after A, and the depth results must match
+       the reference.
+   * - Claim waits (2)
+     - Tile 0 (buffer 0) holds A (late) and B. Tile 1 is empty. Tile 2's
+       first quad reserves on buffer 0 while A and B are in flight.
+     - Three tiles where the middle one has no quads and the first has a
+       slow shader. Tile 2's first quad must wait for buffer 0 to be freed.
+   * - Forwarding (3)
+     - A covers pixel 1 and B covers both pixels of the same quad. They
+       register in consecutive clocks, and B reads the scoreboard word A
+       is writing.
+     - Two quads of consecutive triangles at one quad position, back to back
+       into registration. B must wait for A at the shared pixel.
+   * - Valid in link stage (4)
+     - C reads the scoreboard in the clock its predecessor A at pixel 1
+       retires, and links to the retired A.
+     - Retirement of A timed to the clock C is taken from the early port. C
+       must not wait.
+   * - Retire compare (5)
+     - C is in the link stage in the clock its predecessor B at pixel 0
+       retires. C waits for B forever.
+     - Retirement of B timed to the clock C is in the link stage. C must
+       retire, and the wait-bit assertions must hold.
+   * - Set beats clear (6)
+     - A retires without a successor in the clock B registers at the same
+       pixel. B's valid bit is cleared, a third quad does not wait for B,
+       and blends out of order.
+     - A, B and C at one pixel, with A retiring in B's link clock and C
+       registered before B retires. The blends must be A, B, C.
+
+Unit testbench
+==============
+
+``make test-quad-order`` builds ``hy_quad_order`` in both builds with
+Verilator and assertions on. Each of six seeds runs 40 tiles of random
+triangles in three environments, and each build runs one rate check. The
+environments are listed in the following table.
+
+==========  ===================================================================
+Mode        Environment
+==========  ===================================================================
+fast        Ports ready 90% of clocks, shader latency 2 to 30 clocks
+slow        Ports ready 50% of clocks, shader latency 20 to 120 clocks
+race        A blended quad retires in the clock a later quad sharing one of
+            its pixels is offered at the early port (or after 40 clocks)
+rate        No back pressure, no early kills, every beat a pair, shader
+            latency 40 to 120 clocks, 20 tiles of up to 200 triangles
+==========  ===================================================================
+
+Quads fall in a window of 8x8 quads (2x2 in race mode, the whole tile in the
+rate check), so they collide often. Pairs lie in different quad banks, some
+render states need the late test, early kills are random per pixel, the
+shader returns in random order with random discard masks, and tiles reload at
+random.
+
+A reference written from the specification checks, per pixel, that depth
+tests (early at the depth port, late at the ready port) and blends (at the
+ready port) follow submission order. It also checks tag ownership from
+reservation to release, request and ready payloads, the lane of each request,
+the bank rule of paired picks, that no quad of a tile enters the depth
+pipeline before its reload, that a buffer is freed only with every quad of
+its tile retired, that every pixel finishes and every tag is released, and
+that progress never stops for 20,000 clocks. The rate check fails below 1.8
+requests per clock in the large build and 0.9 in the small one.
+
+Two fault builds drop one line of the link stage and compile the RTL
+assertions out, so that the testbench's own checks must catch them. The
+results of the last run are listed in the following table.
+
+===========================================  ==========================================
+Run                                          Result
+===========================================  ==========================================
+Large build, 6 seeds, fast, slow and race    Pass (82 to 156 races per race run)
+Small build, 6 seeds, fast, slow and race    Pass (54 to 88 races per race run)
+Rate check, large build                      1.943 requests per clock
+Rate check, small build                      0.992 requests per clock
+Fault: no same-clock retire compare          Fails in 12 of 12 runs (stall)
+Fault: no scoreboard forwarding              Fails in 12 of 12 runs (stall or order)
+===========================================  ==========================================
+
+Known limitations
+=================
+
+The unit has not been synthesized or timed. The paths most at risk are the
+link stage (RAM output, forwarding, retire compare and the next-state
+decoding of the valid, wait and successor flops in one clock), the retirement
+stage (a 256-to-1 read of the successor tables feeding the wait-bit clears),
+and the 128-bit rotating pickers.
+
+The rate check measures the unit alone with tiles long enough to hide the
+buffer turn. With tiles shorter than about one shader latency the large build
+falls to about 1.3 requests per clock in the same environment, because a tile
+waits for its buffer. The directed tests from the counterexamples are
+described but not written as such. The race mode aims at rules 4 to 6, and
+the fault builds show that the random runs reach the cases of rules 3 and 5.
+Reset in mid-traffic is not tested by the unit testbench, and the picker's
+fairness is checked only by the 20,000-clock progress limit.

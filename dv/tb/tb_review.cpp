@@ -1,0 +1,718 @@
+// ============================================================================
+// tb_review.cpp : directed cases of the design review record
+// ============================================================================
+
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <functional>
+
+#include "tb_tests.h"
+
+namespace tb {
+
+namespace {
+
+// ============================================================================
+// Helpers
+// ============================================================================
+
+constexpr uint32_t FUNC_LESS   = 1;
+constexpr uint32_t FUNC_EQUAL  = 2;
+constexpr uint32_t FUNC_ALWAYS = 7;
+
+uint32_t depth(double value) { return static_cast<uint32_t>(std::lround(value * 0xFFFFFF)); }
+
+int tile_buffers() { return build().reference.tile_bufs; }
+
+hy_ref::StateWords depth_state(uint32_t func, bool write) {
+  hy_ref::State state{};
+  state.color_mask  = 0xF;
+  state.depth_test  = true;
+  state.depth_func  = func;
+  state.depth_write = write;
+  return hy_ref::encode_state(state);
+}
+
+hy_ref::StateWords over_state() {
+  hy_ref::State state{};
+  state.color_mask = 0xF;
+  state.blend_en   = true;
+  state.src_rgb    = 6;
+  state.dst_rgb    = 7;
+  state.src_alpha  = 1;
+  state.dst_alpha  = 7;
+  return hy_ref::encode_state(state);
+}
+
+// Right triangle whose legs are twice the side, so it covers every sample of
+// the square [x, x + side) x [y, y + side)
+hy_ref::Beat square_cover(double x, double y, double side, uint32_t z, uint32_t state) {
+  return triangle(x, y, z, x + 2 * side, y, z, x, y + 2 * side, z, state);
+}
+
+hy_ref::Beat random_inside(Random& random, double x0, double y0, double x1, double y1,
+                           uint32_t state) {
+  auto px = [&]() { return x0 + random.real() * (x1 - x0); };
+  auto py = [&]() { return y0 + random.real() * (y1 - y0); };
+  return triangle(px(), py(), random.below(1u << 24), px(), py(), random.below(1u << 24), px(),
+                  py(), random.below(1u << 24), state);
+}
+
+void shader_latency(Harness& harness, int low, int high) {
+  for (auto& lane : harness.lanes) {
+    lane.config().latency_min = low;
+    lane.config().latency_max = high;
+  }
+}
+
+uint64_t shader_requests(const Harness& harness) {
+  uint64_t total = 0;
+  for (const auto& lane : harness.lanes) total += lane.requests();
+  return total;
+}
+
+size_t add_beat(hy_ref::Frame& frame, const hy_ref::Beat& beat) {
+  frame.beats.push_back(beat);
+  return frame.beats.size() - 1;
+}
+
+// The named triangles are made malformed, which keeps every sequence number.
+// The test only shows the case when the model result changes.
+bool model_needs(const hy_ref::Frame& frame, const std::vector<size_t>& beats, const char* what) {
+  hy_ref::Frame mutant = frame;
+  for (size_t index : beats) {
+    mutant.beats[index].data[6] = (mutant.beats[index].data[6] & 0x00FFFFFFu) | (0xFFu << 24);
+  }
+  hy_ref::Expected full = hy_ref::run_frame(build().reference, frame);
+  hy_ref::Expected cut  = hy_ref::run_frame(build().reference, mutant);
+  if (full.color != cut.color || full.ds != cut.ds) return true;
+  Log::error("review", format("%s does not change the model result", what));
+  return false;
+}
+
+bool model_differs(const hy_ref::Frame& frame, const hy_ref::Frame& other, const char* what) {
+  hy_ref::Expected left  = hy_ref::run_frame(build().reference, frame);
+  hy_ref::Expected right = hy_ref::run_frame(build().reference, other);
+  if (left.color != right.color || left.ds != right.ds) return true;
+  Log::error("review", format("%s does not change the model result", what));
+  return false;
+}
+
+uint64_t read_register(Harness& harness, uint32_t address) {
+  uint32_t value = 0;
+  harness.apb.read(address, [&value](uint32_t data, bool) { value = data; });
+  harness.run([&]() { return harness.apb.idle(); }, 10000, "register read");
+  return value;
+}
+
+uint64_t read_counter(Harness& harness, int counter) {
+  uint32_t address = reg::COUNTERS + 8 * counter;
+  uint64_t low     = read_register(harness, address);
+  return low | (read_register(harness, address + 4) << 32);
+}
+
+// Like run_frames, with a hook between memory preparation and the push
+bool run_prepared(TestContext& test, const std::vector<hy_ref::Frame>& frames,
+                  const std::function<void(const hy_ref::Frame&)>& prepare) {
+  Session&         session = test.session;
+  std::vector<int> indices;
+  uint64_t         budget = 0;
+  for (const auto& frame : frames) {
+    int index = session.add(frame);
+    session.prepare_memory(index);
+    if (prepare) prepare(frame);
+    indices.push_back(index);
+    budget += cycle_budget(session.frames[index]);
+  }
+  for (int index : indices) {
+    session.stage(index);
+    session.send(index);
+  }
+  if (!session.wait_frames(static_cast<uint32_t>(session.frames.size()), budget)) return false;
+  bool good = true;
+  for (int index : indices) good &= session.check(index);
+  return good;
+}
+
+// ============================================================================
+// First review
+// ============================================================================
+
+// DR-1: group-level geometry alone, with and without a partial render, and
+// mixed with tile-level triangles in submission order
+bool review_dr1(TestContext& test) {
+  Random&   random = test.harness.random;
+  const int T      = build().tile_px;
+  bool      good   = true;
+
+  std::vector<hy_ref::Frame> frames;
+  for (int slot = 0; slot < 2; slot++) {
+    hy_ref::Frame frame = default_frame(4 * T, 3 * T, slot);
+    double        w = frame.desc.width, h = frame.desc.height;
+    frame.desc.store_ds  = true;
+    frame.desc.heap_size = slot == 0 ? (4u << 20) : 192;
+    frame.states[1]      = over_state();
+    frame.beats.push_back(triangle(-1, -1, 0x400000, w + 1, -1, 0x400000, -1, h + 1, 0x400000, 0));
+    frame.beats.push_back(triangle(w + 1, -1, 0x400000, w + 1, h + 1, 0x400000, -1, h + 1, 0x400000, 0));
+    for (int layer = 0; layer < 6; layer++) {
+      double x = random.real() * 4, y = random.real() * 4;
+      frame.beats.push_back(triangle(x, y, 0x200000, w - x, 2 * y, 0x300000, 3 * x, h - y, 0x100000, 1));
+    }
+    close_packet(frame);
+    good &= model_needs(frame, {0, 1}, "the group-level background");
+    frames.push_back(frame);
+  }
+
+  hy_ref::Frame mixed = default_frame(6 * T + 5, 5 * T + 3, 2);
+  double        w = mixed.desc.width, h = mixed.desc.height;
+  mixed.states[1] = over_state();
+  std::vector<size_t> groups;
+  for (int round = 0; round < 4; round++) {
+    double x = random.real() * 8, y = random.real() * 8;
+    groups.push_back(add_beat(mixed, triangle(x, y, 0, w - x, y, 0, x, h - y, 0, 1)));
+    for (int index = 0; index < 10; index++) {
+      mixed.beats.push_back(random_inside(random, 0, 0, 2 * T, 2 * T, 1));
+    }
+  }
+  close_packet(mixed);
+  good &= model_needs(mixed, groups, "the group-level triangles");
+  frames.push_back(mixed);
+  if (!good) return false;
+
+  good &= run_frames(test, frames);
+  uint64_t partials = read_counter(test.harness, reg::CNT_PARTIALS);
+  printf("  %llu partial renders\n", static_cast<unsigned long long>(partials));
+  if (partials == 0) Log::error("review", "the 192-byte heap frame rendered without a partial pass");
+  return good && partials > 0;
+}
+
+// DR-4: pixel-wide stripes meet inside quads, with blending and random
+// shader latency, so a stale write-back would show in the image
+bool review_dr4(TestContext& test) {
+  Harness& harness = test.harness;
+  shader_latency(harness, 1, 300);
+  for (auto& lane : harness.lanes) lane.config().ready = 0.5 + 0.5 * harness.random.real();
+
+  hy_ref::Frame frame = default_frame(64, 32);
+  frame.desc.store_ds = true;
+  frame.states[1]     = over_state();
+  double w = frame.desc.width, h = frame.desc.height;
+  for (int layer = 0; layer < 3; layer++) {
+    for (int column = 0; column < static_cast<int>(w); column++) {
+      double x = column;
+      frame.beats.push_back(triangle(x, 0, 0, x + 1, 0, 0, x + 1, h, 0, 1));
+      frame.beats.push_back(triangle(x, 0, 0, x + 1, h, 0, x, h, 0, 1));
+    }
+    for (int row = 0; row < static_cast<int>(h); row++) {
+      double y = row;
+      frame.beats.push_back(triangle(0, y, 0, w, y, 0, w, y + 1, 0, 1));
+      frame.beats.push_back(triangle(0, y, 0, w, y + 1, 0, 0, y + 1, 0, 1));
+    }
+  }
+  close_packet(frame);
+  return run_frames(test, {frame});
+}
+
+// DR-5: ALWAYS at 0.9 then LESS at 0.7 over blocks cleared to 0.5, once
+// with an interpolated first triangle and once with a depth-writing shader,
+// under a stalled shader request port
+bool review_dr5(TestContext& test) {
+  Harness& harness = test.harness;
+  for (auto& lane : harness.lanes) lane.config().ready = 0.1;
+  const int T = build().tile_px;
+
+  hy_ref::Frame frame = default_frame(2 * T, T);
+  frame.desc.store_ds = true;
+  frame.desc.clear_ds = depth(0.5);
+  frame.states[1]     = depth_state(FUNC_ALWAYS, true);
+  frame.states[2]     = depth_state(FUNC_LESS, true);
+  hy_ref::State writer = hy_ref::decode_state(frame.states[1]);
+  writer.shader_writes_depth = true;
+  frame.states[3] = hy_ref::encode_state(writer);
+
+  std::vector<size_t> later;
+  for (int tile = 0; tile < 2; tile++) {
+    for (int by = 0; by < T / 8; by++) {
+      for (int bx = 0; bx < T / 8; bx++) {
+        double x = tile * T + 8 * bx, y = 8 * by;
+        frame.beats.push_back(square_cover(x, y, 8, depth(0.9), tile == 0 ? 1 : 3));
+        later.push_back(add_beat(frame, square_cover(x, y, 8, depth(0.7), 2)));
+      }
+    }
+  }
+  close_packet(frame);
+  if (!model_needs(frame, later, "the LESS triangles")) return false;
+  return run_frames(test, {frame});
+}
+
+// DR-6: a depth prepass with T1 over whole blocks at 0.5 and T2 over part of
+// them at 0.3, then a color pass of both with EQUAL
+bool review_dr6(TestContext& test) {
+  Harness& harness = test.harness;
+  Random&  random  = harness.random;
+  shader_latency(harness, 1, 300);
+  const int T = build().tile_px;
+
+  hy_ref::Frame frame = default_frame(2 * T, T);
+  frame.desc.store_ds = true;
+  hy_ref::State prepass = hy_ref::decode_state(depth_state(FUNC_LESS, true));
+  prepass.color_mask    = 0;
+  frame.states[1]       = hy_ref::encode_state(prepass);
+  frame.states[2]       = depth_state(FUNC_EQUAL, false);
+
+  std::vector<hy_ref::Beat> first, second;
+  for (int tile = 0; tile < 2; tile++) {
+    for (int by = 0; by < T / 8; by++) {
+      for (int bx = 0; bx < T / 8; bx++) {
+        double x = tile * T + 8 * bx, y = 8 * by;
+        first.push_back(square_cover(x, y, 8, depth(0.5), 1));
+        double ox = x + random.real() * 3, oy = y + random.real() * 3;
+        second.push_back(triangle(ox, oy, depth(0.3), ox + 5, oy + 1, depth(0.3), ox + 1, oy + 5,
+                                  depth(0.3), 1));
+      }
+    }
+  }
+  for (size_t index = 0; index < first.size(); index++) {
+    frame.beats.push_back(first[index]);
+    frame.beats.push_back(second[index]);
+  }
+  std::vector<size_t> equal_second;
+  for (size_t index = 0; index < first.size(); index++) {
+    hy_ref::Beat color = first[index];
+    color.data[6]      = (color.data[6] & 0x00FFFFFFu) | (2u << 24);
+    frame.beats.push_back(color);
+    color         = second[index];
+    color.data[6] = (color.data[6] & 0x00FFFFFFu) | (2u << 24);
+    equal_second.push_back(add_beat(frame, color));
+  }
+  close_packet(frame);
+  if (!model_needs(frame, equal_second, "the EQUAL pass of T2")) return false;
+  return run_frames(test, {frame});
+}
+
+// DR-7: exhaustion at every entry position of one triangle's tiles, and
+// exhaustion among many tiles with slow list refills
+bool review_dr7(TestContext& test) {
+  Harness& harness = test.harness;
+  Random&  random  = harness.random;
+  const int T      = build().tile_px;
+  bool      good   = true;
+
+  // Heap sweep
+  std::vector<hy_ref::Frame> sweep;
+  for (int step = 0; step < 9; step++) {
+    hy_ref::Frame frame = default_frame(4 * T, 2 * T, step % 4);
+    frame.desc.store_ds  = true;
+    frame.desc.heap_size = 192 + 64 * step;
+    frame.states[1]      = over_state();
+    for (int tile = 0; tile < 3; tile++) {
+      frame.beats.push_back(random_inside(random, tile * T + 2, 2, tile * T + T - 2, T - 2, 0));
+    }
+    size_t wide = add_beat(frame, triangle(1, 1, 0, 4 * T - 1, 1.5, 0, 1.5, 2 * T - 1, 0, 1));
+    frame.beats.push_back(random_inside(random, T + 2, T + 2, 2 * T - 2, 2 * T - 2, 1));
+    frame.beats.push_back(random_inside(random, 2, T + 2, 3 * T, 2 * T - 2, 1));
+    close_packet(frame);
+    if (step == 0) good &= model_needs(frame, {wide}, "the eight-tile triangle");
+    sweep.push_back(frame);
+  }
+  for (size_t start = 0; start < sweep.size() && good; start += 4) {
+    std::vector<hy_ref::Frame> batch(sweep.begin() + start,
+                                     sweep.begin() + std::min(sweep.size(), start + 4));
+    good &= run_frames(test, batch);
+  }
+  uint64_t swept = read_counter(harness, reg::CNT_PARTIALS);
+  if (!good) return false;
+
+  // Three visits to every tile in random order, with slow refills
+  AxiConfig& axi       = harness.memory.config();
+  axi.read_latency_min = 100;
+  axi.read_latency_max = 250;
+  hy_ref::Frame many   = default_frame(16 * T, 16 * T, 0);
+  many.desc.heap_size  = 32768;
+  many.desc.store_ds   = true;
+  many.states[1]       = over_state();
+  std::vector<uint32_t> tiles(256);
+  for (uint32_t tile = 0; tile < 256; tile++) tiles[tile] = tile;
+  for (int round = 0; round < 3; round++) {
+    for (size_t index = tiles.size(); index > 1; index--) {
+      std::swap(tiles[index - 1], tiles[random.below(static_cast<uint32_t>(index))]);
+    }
+    for (uint32_t tile : tiles) {
+      double x = (tile % 16) * T + 1 + random.real() * (T - 6);
+      double y = (tile / 16) * T + 1 + random.real() * (T - 6);
+      many.beats.push_back(random_inside(random, x, y, x + 4, y + 4, round % 2));
+    }
+  }
+  close_packet(many);
+  good &= run_frames(test, {many});
+  uint64_t total = read_counter(harness, reg::CNT_PARTIALS);
+  printf("  %llu partial renders in the sweep, %llu in the many-tile frame\n",
+         static_cast<unsigned long long>(swept), static_cast<unsigned long long>(total - swept));
+  if (swept == 0 || total == swept) Log::error("review", "a frame rendered without a partial pass");
+  return good && swept > 0 && total > swept;
+}
+
+// DR-8: SLVERR on every list manager write that holds a chunk's link word,
+// over heap memory whose stale links all point backwards
+bool review_dr8(TestContext& test) {
+  Harness&  harness = test.harness;
+  Session&  session = test.session;
+  Random&   random  = harness.random;
+  const int T       = build().tile_px;
+
+  hy_ref::Frame frame = default_frame(2 * T, 2 * T);
+  for (int index = 0; index < 70; index++) {
+    frame.beats.push_back(random_inside(random, 1, 1, T - 1, T - 1, 0));
+    if (index % 4 == 0) frame.beats.push_back(random_inside(random, T, 1, 2 * T - 1, 2 * T - 1, 0));
+  }
+  close_packet(frame);
+  int                 index = session.add(frame);
+  const hy_ref::Desc& desc  = frame.desc;
+  session.prepare_memory(index);
+  for (uint64_t chunk = 0; chunk < desc.heap_size / 64; chunk++) {
+    harness.memory.memory().write32(desc.heap_base + 64 * chunk + 60, static_cast<uint32_t>(chunk / 2));
+  }
+
+  // Dropped records leave zero records, so the shader no longer matches
+  // requests against the heap
+  session.check_coverage       = false;
+  uint64_t link_errors         = 0;
+  harness.memory.response_hook = [&](bool write, uint32_t id, uint64_t address, uint32_t len) -> uint32_t {
+    if (!write || id != 0 || address < desc.heap_base || address >= desc.heap_base + desc.heap_size) return 0;
+    uint64_t end = address + static_cast<uint64_t>(len + 1) * build().bus_bytes;
+    for (uint64_t word = (address & ~63ull) + 60; word < end; word += 64) {
+      if (word >= address) {
+        link_errors++;
+        return 2;
+      }
+    }
+    return 0;
+  };
+  session.stage(index);
+  session.send(index);
+  bool finished = session.wait_frames(1, 2 * cycle_budget(session.frames[index]));
+  harness.memory.response_hook = nullptr;
+  if (!finished) return false;
+
+  bool broken = false;
+  for (uint64_t ty = 0; ty < tiles_y(desc); ty++) {
+    for (uint64_t tx = 0; tx < tiles_x(desc); tx++) {
+      uint64_t header = desc.tile_hdr_base + 8 * (256 * ty + tx);
+      if (!session.header_written(header)) continue;
+      DecodedList list = session.decode(desc, header, 1024);
+      if (!list.chain_error) continue;
+      broken = true;
+      printf("  tile (%llu, %llu) head %u tail word 0x%08x, %zu entries before the stale link\n",
+             static_cast<unsigned long long>(tx), static_cast<unsigned long long>(ty),
+             harness.memory.memory().read32(header), harness.memory.memory().read32(header + 4),
+             list.entries.size());
+    }
+  }
+  uint32_t status = static_cast<uint32_t>(read_register(harness, reg::ERR_STATUS));
+  printf("  %llu writes failed, a stale link %s in memory, ERR_STATUS 0x%02x\n",
+         static_cast<unsigned long long>(link_errors), broken ? "is" : "is not", status);
+  if (!link_errors) Log::error("review", "no link word was written");
+  if (!broken) Log::error("review", "no list holds a stale link after the frame");
+  if (!(status & 2)) Log::error("register", "ERR_STATUS.AXI_WRITE not set");
+  if (broken && !(status & 4)) Log::error("register", "ERR_STATUS.LIST_CHAIN not set");
+  return Log::errors() == 0;
+}
+
+// DR-9: a tile whose last triangle reaches its first and last blocks under a
+// slow shader, and a spill that must hold stencil from an early-killed quad
+bool review_dr9(TestContext& test) {
+  Harness&  harness = test.harness;
+  Random&   random  = harness.random;
+  const int T       = build().tile_px;
+  shader_latency(harness, 300, 600);
+
+  hy_ref::Frame slow = default_frame(2 * T, T, 0);
+  slow.desc.store_ds = true;
+  slow.states[1]     = over_state();
+  for (int index = 0; index < 12; index++) slow.beats.push_back(random_inside(random, 0, 0, T, T, 1));
+  size_t last = add_beat(slow, triangle(0.3, 0.3, 0x100000, T - 0.3, T - 2.5, 0x200000, T - 2.5,
+                                        T - 0.3, 0x300000, 0));
+  for (int index = 0; index < 4; index++) slow.beats.push_back(random_inside(random, T, 0, 2 * T, T, 1));
+  close_packet(slow);
+
+  // Tile 0 stencil is raised by a triangle that fails depth everywhere, then
+  // the heap runs out, and the next pass draws only where stencil is 1
+  hy_ref::Frame spill = default_frame(2 * T, T, 1);
+  spill.desc.store_ds  = true;
+  spill.desc.heap_size = 192;
+  spill.states[1]      = depth_state(FUNC_LESS, true);
+  hy_ref::State marker = hy_ref::decode_state(depth_state(FUNC_LESS, true));
+  marker.stencil_en    = true;
+  marker.front         = {FUNC_ALWAYS, 0, 3, 0, 0, 0xFF, 0xFF};
+  marker.back          = marker.front;
+  spill.states[2]      = hy_ref::encode_state(marker);
+  hy_ref::State reveal{};
+  reveal.color_mask = 0xF;
+  reveal.stencil_en = true;
+  reveal.front      = {FUNC_EQUAL, 0, 0, 0, 1, 0xFF, 0};
+  reveal.back       = reveal.front;
+  spill.states[3]   = hy_ref::encode_state(reveal);
+  spill.beats.push_back(square_cover(2, 2, T / 2, depth(0.2), 1));
+  size_t killed = add_beat(spill, square_cover(4, 4, T / 4, depth(0.6), 2));
+  spill.beats.push_back(random_inside(random, T + 2, 2, 2 * T - 2, T - 2, 1));
+  spill.beats.push_back(square_cover(0, 0, T, depth(0.9), 3));
+  close_packet(spill);
+
+  if (!model_needs(slow, {last}, "the last triangle of tile 0")) return false;
+  if (!model_needs(spill, {killed}, "the early-killed stencil triangle")) return false;
+  bool     good     = run_frames(test, {slow, spill});
+  uint64_t partials = read_counter(harness, reg::CNT_PARTIALS);
+  if (partials == 0) Log::error("review", "the spill frame rendered without a partial pass");
+  return good && partials > 0;
+}
+
+// DR-10: list entries reach the same tiles again and again, with many tiles
+// between visits, so lines are evicted and refilled inside one beat
+bool review_dr10(TestContext& test) {
+  Random&       random = test.harness.random;
+  const int     T      = build().tile_px;
+  hy_ref::Frame frame  = default_frame(64 * T, 16 * T);
+  frame.states[1]      = over_state();
+
+  std::vector<uint32_t> tiles;
+  for (uint32_t tile = 0; tile < 64 * 16; tile++) {
+    if (random.chance(0.6)) tiles.push_back(tile);
+  }
+  for (int round = 0; round < 12; round++) {
+    for (size_t index = tiles.size(); index > 1; index--) {
+      std::swap(tiles[index - 1], tiles[random.below(static_cast<uint32_t>(index))]);
+    }
+    for (uint32_t tile : tiles) {
+      double x = (tile % 64) * T + 1 + random.real() * (T - 6);
+      double y = (tile / 64) * T + 1 + random.real() * (T - 6);
+      frame.beats.push_back(random_inside(random, x, y, x + 4, y + 4, round % 2));
+    }
+  }
+  close_packet(frame);
+  return run_frames(test, {frame});
+}
+
+// ============================================================================
+// Second review
+// ============================================================================
+
+// DR-16: one small triangle in block 0 of each tile, so a tile reuses the
+// buffer of a tile whose quads are still in a slow shader
+bool review_dr16(TestContext& test) {
+  Harness&  harness = test.harness;
+  Random&   random  = harness.random;
+  const int T       = build().tile_px;
+  int       low     = 150 + 50 * static_cast<int>(test.seed % 4);
+  shader_latency(harness, low, low + 200);
+  printf("  shader latency %d to %d clocks\n", low, low + 200);
+
+  std::vector<hy_ref::Frame> frames;
+  for (int slot = 0; slot < 2; slot++) {
+    int           columns = 2 * tile_buffers() + 1;
+    hy_ref::Frame frame   = default_frame(columns * T, (1 + slot) * T, slot);
+    frame.desc.store_ds   = true;
+    for (int row = 0; row <= slot; row++) {
+      for (int column = 0; column < columns; column++) {
+        double x = column * T + 1, y = row * T + 1;
+        frame.beats.push_back(triangle(x, y, 0x200000, x + 5, y + 0.5, 0x300000, x + 1, y + 5, 0x400000, 0));
+        if (slot == 1 && column % 2) frame.beats.push_back(random_inside(random, x, y, x + 6, y + 6, 0));
+      }
+    }
+    close_packet(frame);
+    frames.push_back(frame);
+  }
+  return run_frames(test, frames);
+}
+
+// DR-17: tile 0 tightens block 0 to 0.2, and every later tile starts with a
+// LESS triangle at 0.5 over block 0 that must pass against the clear depth
+bool review_dr17(TestContext& test) {
+  Harness&  harness = test.harness;
+  const int T       = build().tile_px;
+  shader_latency(harness, 150, 300);
+
+  hy_ref::Frame frame = default_frame((tile_buffers() + 1) * T, 2 * T);
+  frame.desc.store_ds = true;
+  frame.states[1]     = depth_state(FUNC_LESS, true);
+  std::vector<size_t> reused;
+  for (uint64_t tile = 0; tile < tiles_x(frame.desc) * tiles_y(frame.desc); tile++) {
+    double x = (tile % tiles_x(frame.desc)) * T, y = (tile / tiles_x(frame.desc)) * T;
+    size_t beat = add_beat(frame, square_cover(x, y, 8, depth(tile == 0 ? 0.2 : 0.5), 1));
+    if (tile == static_cast<uint64_t>(tile_buffers())) reused.push_back(beat);
+  }
+  close_packet(frame);
+  if (!model_needs(frame, reused, "the first triangle of tile TILE_BUFS")) return false;
+  return run_frames(test, {frame});
+}
+
+// DR-18: after block 0 is tightened to 0.2 and drained, a triangle at 0.5
+// whose shader writes depth below 0.2 must pass its late test
+bool review_dr18(TestContext& test) {
+  Harness&  harness = test.harness;
+  Random&   random  = harness.random;
+  const int T       = build().tile_px;
+  shader_latency(harness, 20, 40);
+
+  hy_ref::Frame frame = default_frame(T, T);
+  frame.desc.store_ds = true;
+  frame.states[1]     = depth_state(FUNC_LESS, true);
+  hy_ref::State writer = hy_ref::decode_state(depth_state(FUNC_LESS, true));
+  writer.shader_writes_depth = true;
+  frame.states[2] = hy_ref::encode_state(writer);
+
+  frame.beats.push_back(square_cover(0, 0, 8, depth(0.2), 1));
+  for (int index = 0; index < 150; index++) {
+    frame.beats.push_back(random_inside(random, 9, 9, T, T, 1));
+  }
+  size_t late = add_beat(frame, square_cover(0, 0, 8, depth(0.5), 2));
+  close_packet(frame);
+
+  // Pixels of block 0 whose shader depth lies below 0.2
+  uint32_t seq   = static_cast<uint32_t>(late);
+  int      below = 0;
+  for (uint32_t qy = 0; qy < 8; qy += 2) {
+    for (uint32_t qx = 0; qx < 8; qx += 2) {
+      hy_ref::ShaderOut out = hy_ref::shade(seq, 2, qx, qy, frame.states[2]);
+      for (uint32_t value : out.depth) below += (value & 0xFFFFFF) < depth(0.2);
+    }
+  }
+  printf("  %d pixels of block 0 get a shader depth below 0.2\n", below);
+  if (!below) Log::error("review", "no shader depth below 0.2 in block 0");
+  if (!below || !model_needs(frame, {late}, "the depth-writing triangle")) return false;
+  return run_frames(test, {frame});
+}
+
+// DR-19: states of frame 2 are written and pushed while frame 1 renders
+bool review_dr19(TestContext& test) {
+  Harness& harness = test.harness;
+  Session& session = test.session;
+  Random&  random  = harness.random;
+  shader_latency(harness, 150, 300);
+
+  hy_ref::Frame first  = default_frame(96, 64, 0);
+  hy_ref::Frame second = default_frame(64, 64, 1);
+  first.states[5]      = plain_state();
+  second.states[5]     = over_state();
+  for (int index = 0; index < 120; index++) {
+    first.beats.push_back(random_triangle(random, first.desc, 40, 900, 5));
+  }
+  for (int index = 0; index < 40; index++) {
+    second.beats.push_back(random_triangle(random, second.desc, 40, 900, 5));
+  }
+  close_packet(first);
+  close_packet(second);
+  hy_ref::Frame blended = first;
+  blended.states[5]     = second.states[5];
+  if (!model_differs(first, blended, "blending state 5 in frame 1")) return false;
+
+  int a = session.add(first);
+  int b = session.add(second);
+  session.prepare_memory(a);
+  session.prepare_memory(b);
+  session.stage(a);
+  session.send(a);
+  if (!harness.run([&]() { return shader_requests(harness) >= 20; }, cycle_budget(session.frames[a]),
+                   "frame 1 shading")) {
+    return false;
+  }
+
+  session.stage(b);
+  session.send(b);
+  uint64_t done = read_register(harness, reg::FRAMES_DONE);
+  printf("  frame 2 pushed at clock %llu, %llu frames done\n",
+         static_cast<unsigned long long>(harness.now()), static_cast<unsigned long long>(done));
+  if (done != 0) Log::error("review", "frame 1 finished before frame 2 was pushed");
+
+  bool good = session.wait_frames(2, cycle_budget(session.frames[a]) + cycle_budget(session.frames[b]));
+  if (!good) return false;
+  good &= session.check(a);
+  good &= session.check(b);
+  return good && done == 0;
+}
+
+// DR-20: only tile 0 has work, and the depth-stencil store must still write
+// CLEAR_DS over garbage in every other tile
+bool review_dr20(TestContext& test) {
+  Random&       random = test.harness.random;
+  hy_ref::Frame frame  = default_frame(64, 64);
+  frame.desc.store_ds  = true;
+  frame.desc.clear_ds  = 0x5C7A3E19u;
+  frame.states[1]      = depth_state(FUNC_LESS, true);
+  frame.beats.push_back(triangle(2, 3, 0x100000, 13, 4, 0x180000, 5, 14, 0x080000, 1));
+  close_packet(frame);
+
+  SparseMemory& memory = test.harness.memory.memory();
+  return run_prepared(test, {frame}, [&](const hy_ref::Frame& staged) {
+    uint64_t bytes = tiles_x(staged.desc) * tiles_y(staged.desc) * 16ull * build().tile_px * build().tile_px;
+    for (uint64_t offset = 0; offset < bytes; offset += 4) {
+      memory.write32(staged.desc.ds_base + offset, static_cast<uint32_t>(random.next()));
+    }
+  });
+}
+
+// DR-21: per tile, block 0 is tightened to 0.2, a corner enters it between
+// samples, then ALWAYS at 0.9 and LESS at 0.5 follow. Over 300 tiles share
+// each buffer, so a leaked pending count of up to eight bits wraps.
+bool review_dr21(TestContext& test) {
+  Harness&  harness = test.harness;
+  const int T       = build().tile_px;
+  shader_latency(harness, 200, 400);
+
+  hy_ref::Frame frame = default_frame(32 * T, 10 * tile_buffers() * T);
+  frame.states[1]     = depth_state(FUNC_LESS, true);
+  frame.states[2]     = depth_state(FUNC_ALWAYS, true);
+
+  // The corner must cover samples, none of them in block 0
+  hy_ref::Beat     corner = triangle(7.5, 4.0, 0, 12, 2, 0, 12, 6, 0, 0);
+  hy_ref::Triangle shape  = hy_ref::decode_triangle(corner);
+  int              inside_block = 0, inside_all = 0;
+  for (int py = 0; py < 16; py++) {
+    for (int px = 0; px < 16; px++) {
+      for (int k = 0; k < 4; k++) {
+        bool hit = hy_ref::inside(shape, 256 * px + 16 * hy_ref::SAMPLE_X[k], 256 * py + 16 * hy_ref::SAMPLE_Y[k]);
+        inside_all += hit;
+        inside_block += hit && px < 8 && py < 8;
+      }
+    }
+  }
+  if (inside_block || !inside_all) {
+    Log::error("review", format("corner triangle covers %d samples in block 0, %d in all", inside_block, inside_all));
+    return false;
+  }
+
+  std::vector<size_t> less;
+  uint64_t            tiles = tiles_x(frame.desc) * tiles_y(frame.desc);
+  double              reach = std::min(24, T);
+  for (uint64_t tile = 0; tile < tiles; tile++) {
+    double x = (tile % tiles_x(frame.desc)) * T, y = (tile / tiles_x(frame.desc)) * T;
+    frame.beats.push_back(square_cover(x, y, 8, depth(0.2), 1));
+    frame.beats.push_back(triangle(x + 7.5, y + 4.0, 0, x + 12, y + 2, 0, x + 12, y + 6, 0, 0));
+    frame.beats.push_back(triangle(x, y, depth(0.9), x + reach, y, depth(0.9), x, y + reach, depth(0.9), 2));
+    less.push_back(add_beat(frame, square_cover(x, y, 8, depth(0.5), 1)));
+  }
+  close_packet(frame);
+  if (!model_needs(frame, less, "the LESS triangles")) return false;
+  return run_frames(test, {frame});
+}
+
+}  // namespace
+
+// ============================================================================
+// Registry
+// ============================================================================
+
+const std::vector<TestEntry>& review_tests() {
+  static const std::vector<TestEntry> list = {
+      {"review_dr1", review_dr1, false},   {"review_dr4", review_dr4, false},
+      {"review_dr5", review_dr5, false},   {"review_dr6", review_dr6, false},
+      {"review_dr7", review_dr7, false},   {"review_dr8", review_dr8, false},
+      {"review_dr9", review_dr9, false},   {"review_dr10", review_dr10, false},
+      {"review_dr16", review_dr16, false}, {"review_dr17", review_dr17, false},
+      {"review_dr18", review_dr18, false}, {"review_dr19", review_dr19, false},
+      {"review_dr20", review_dr20, false}, {"review_dr21", review_dr21, false},
+  };
+  return list;
+}
+
+}  // namespace tb
