@@ -40,8 +40,10 @@ Clock and reset
 The block has one clock, ``i_clk``, and one synchronous active-low reset,
 ``i_rst_n``. There is no clock domain crossing. While ``i_rst_n`` is low,
 every ready and valid output of the block is low, so no port accepts or
-offers a transfer. The first clock edge with ``i_rst_n`` high may already
-carry a transfer on every port.
+offers a transfer. The APB port accepts an access that starts in the first
+clock after reset. Response channels (AXI R and B, shader responses) have
+nothing to return before a request was issued, and their ready outputs rise
+within one clock after reset.
 
 A reset in the middle of a frame abandons the frame and everything queued.
 All registers return to their reset values, the frame queue is empty, and no

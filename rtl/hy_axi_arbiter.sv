@@ -52,7 +52,9 @@ module hy_axi_arbiter
   input  logic      [AXI_IDW-1:0]      i_axi_rid,
   input  logic      [AXI_DW-1:0]       i_axi_rdata,
   input  logic      [1:0]              i_axi_rresp,
-  input  logic                         i_axi_rlast
+  input  logic                         i_axi_rlast,
+
+  output hy_axi_events_t               o_events
 );
 
   // ==========================================================================
@@ -350,6 +352,25 @@ module hy_axi_arbiter
   end
 
   // ==========================================================================
+  // Error and beat events
+  // ==========================================================================
+
+  hy_axi_events_t events_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      events_r <= '0;
+    end else begin
+      events_r.rd_err  <= i_axi_rvalid && ready_r && i_axi_rresp[1];
+      events_r.wr_err  <= i_axi_bvalid && ready_r && i_axi_bresp[1];
+      events_r.rd_beat <= i_axi_rvalid && ready_r;
+      events_r.wr_beat <= o_axi_wvalid && i_axi_wready;
+    end
+  end
+
+  assign o_events = events_r;
+
+  // ==========================================================================
   // Outstanding counts
   // ==========================================================================
 
@@ -462,6 +483,22 @@ module hy_axi_arbiter
     @(posedge i_clk) disable iff (!i_rst_n) i_axi_rvalid |-> (r_hit != '0);
   endproperty
   assert property (p_r_known_id);
+
+  property p_rd_err_on_beat;
+    @(posedge i_clk) disable iff (!i_rst_n) o_events.rd_err |-> o_events.rd_beat;
+  endproperty
+  assert property (p_rd_err_on_beat);
+
+  property p_wr_err_on_response;
+    @(posedge i_clk) disable iff (!i_rst_n) o_events.wr_err |-> $past(i_axi_bvalid && o_axi_bready);
+  endproperty
+  assert property (p_wr_err_on_response);
+
+  property p_wr_beat_on_handshake;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      o_events.wr_beat |-> $past(o_axi_wvalid && i_axi_wready);
+  endproperty
+  assert property (p_wr_beat_on_handshake);
 
   property p_b_known_id;
     @(posedge i_clk) disable iff (!i_rst_n) i_axi_bvalid |-> (b_hit != '0);

@@ -27,7 +27,9 @@ module hy_binner
 
     output logic    o_bin_valid,
     input  logic    i_bin_ready,
-    output hy_bin_t o_bin
+    output hy_bin_t o_bin,
+
+    output hy_bin_events_t o_events
 );
 
   // ==========================================================================
@@ -79,6 +81,8 @@ module hy_binner
   logic         setup_busy;
   logic         walk_busy;
   logic         emit_busy;
+  logic         tri_culled;
+  logic         tri_malformed;
 
   hy_binner_setup u_setup (
       .i_clk        (i_clk),
@@ -91,7 +95,9 @@ module hy_binner
       .o_valid      (desc_valid),
       .i_ready      (desc_ready),
       .o_desc       (desc),
-      .o_busy       (setup_busy)
+      .o_busy       (setup_busy),
+      .o_culled     (tri_culled),
+      .o_malformed  (tri_malformed)
   );
 
   hy_binner_walk u_walk (
@@ -165,6 +171,15 @@ module hy_binner
   assign o_bin_valid = out_valid;
   assign o_bin_done = packet_done_r && !setup_busy && !walk_busy && !emit_busy && (out_count == '0);
 
+  // ==========================================================================
+  // Counter events
+  // ==========================================================================
+
+  // Every triangle beat counts as received, malformed ones included
+  assign o_events.tri_received  = take_tri;
+  assign o_events.tri_culled    = tri_culled;
+  assign o_events.tri_malformed = tri_malformed;
+
 `ifndef SYNTHESIS
   property p_tready_only_binning;
     @(posedge i_clk) disable iff (!i_rst_n) o_tready |-> i_bin_en;
@@ -191,6 +206,12 @@ module hy_binner
     @(posedge i_clk) disable iff (!i_rst_n) o_bin_done |-> !o_bin_valid;
   endproperty
   assert property (p_no_beat_after_done);
+
+  property p_received_on_handshake;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      o_events.tri_received |-> (i_tvalid && o_tready && !i_tuser[0]);
+  endproperty
+  assert property (p_received_on_handshake);
 `endif
 
 endmodule

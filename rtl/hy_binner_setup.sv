@@ -22,7 +22,9 @@ module hy_binner_setup
     input  logic         i_ready,
     output hy_bin_desc_t o_desc,
 
-    output logic o_busy
+    output logic o_busy,
+    output logic o_culled,
+    output logic o_malformed
 );
 
   localparam int TL = TILE_LOG2;
@@ -44,6 +46,7 @@ module hy_binner_setup
   logic [STAGES:1] valid_r;
   logic            advance;
   logic            drop6;
+  logic            cull6;
 
   assign advance = !valid_r[STAGES] || i_ready;
   assign o_ready = advance;
@@ -675,7 +678,8 @@ module hy_binner_setup
     swap6     = area6_r[EDGE_W-1];
     zero_area = (area6_r == '0);
     face_cull = swap6 ? cull6_r[CULL_FRONT] : cull6_r[CULL_BACK];
-    drop6     = malformed6_r || zero_area || face_cull || !sbox_ok6_r || none6_r;
+    cull6     = zero_area || face_cull || !sbox_ok6_r;
+    drop6     = malformed6_r || cull6 || none6_r;
 
     // Swapping v1 and v2 reverses every edge, which negates its function
     for (int e = 0; e < 3; e++) begin
@@ -712,6 +716,10 @@ module hy_binner_setup
       end
     end
   end
+
+  // Drop events
+  assign o_malformed = advance && valid_r[6] && malformed6_r;
+  assign o_culled    = advance && valid_r[6] && !malformed6_r && cull6;
 
   // ==========================================================================
   // Stage 7: steps and corner offsets
@@ -972,6 +980,16 @@ module hy_binner_setup
                   && (o_desc.c1 <= o_desc.clast) && (o_desc.r1 <= o_desc.rlast);
   endproperty
   assert property (p_range_order);
+
+  property p_drop_event_once;
+    @(posedge i_clk) disable iff (!i_rst_n) !(o_culled && o_malformed);
+  endproperty
+  assert property (p_drop_event_once);
+
+  property p_drop_event_dropped;
+    @(posedge i_clk) disable iff (!i_rst_n) (o_culled || o_malformed) |-> drop6;
+  endproperty
+  assert property (p_drop_event_dropped);
 `endif
 
 endmodule

@@ -39,9 +39,25 @@ module hy_control
   output logic                   o_pass_final,
   input  logic                   i_pass_done,
 
-  // Error events
-  input  logic [AXI_CLIENTS-1:0] i_axi_err,
-  input  logic                   i_shd_rsp_err
+  // Unit events
+  input  hy_bin_events_t         i_bin_events,
+  input  hy_lm_events_t          i_lm_events,
+  input  hy_raster_events_t      i_raster_events,
+  input  hy_axi_events_t         i_axi_events,
+  input  logic                   i_chain_err,
+  input  logic                   i_shd_rsp_err,
+
+  // Pipeline taps for the counters
+  input  logic [LANES-1:0]       i_early_valid,
+  input  logic                   i_early_ready,
+  input  hy_tquad_t [LANES-1:0]  i_early,
+  input  logic [LANES-1:0]       i_late_valid,
+  input  logic                   i_late_ready,
+  input  hy_ready_t [LANES-1:0]  i_late,
+  input  logic [LANES-1:0]       i_shd_req_valid,
+  input  logic [LANES-1:0]       i_shd_req_ready,
+  input  logic [LANES-1:0]       i_retire_valid,
+  input  logic                   i_tile_done
 );
 
   // ==========================================================================
@@ -108,19 +124,12 @@ module hy_control
   localparam int ERR_PUSH       = 5;
   localparam int ERR_BITS       = 6;
 
-  // Counter slots
-  localparam int COUNTERS         = 18;
-  localparam int CNT_INC_W        = 2;
-  localparam int CNT_ACTIVE       = 0;
-  localparam int CNT_PARTIAL      = 14;
+  localparam int COUNTERS  = 18;
+  localparam int CNT_INC_W = 3;
 
   localparam int QUEUE_SLOTS = 4;
   localparam int SLOT_W      = $clog2(QUEUE_SLOTS);
   localparam int LEVEL_W     = $clog2(QUEUE_SLOTS + 1);
-
-  localparam int CL_LIST  = 0;
-  localparam int CL_SCHED = 1;
-  localparam int CL_WB    = 2;
 
   // ==========================================================================
   // State
@@ -376,11 +385,11 @@ module hy_control
   end
 
   // Sticky status, a new event wins over a clear in the same clock
-  assign err_set[ERR_AXI_READ]   = i_axi_err[CL_SCHED];
-  assign err_set[ERR_AXI_WRITE]  = i_axi_err[CL_LIST] || i_axi_err[CL_WB];
-  assign err_set[ERR_LIST_CHAIN] = 1'b0;
+  assign err_set[ERR_AXI_READ]   = i_axi_events.rd_err;
+  assign err_set[ERR_AXI_WRITE]  = i_axi_events.wr_err;
+  assign err_set[ERR_LIST_CHAIN] = i_chain_err;
   assign err_set[ERR_SHADER_RSP] = i_shd_rsp_err;
-  assign err_set[ERR_MALFORMED]  = 1'b0;
+  assign err_set[ERR_MALFORMED]  = i_bin_events.tri_malformed;
   assign err_set[ERR_PUSH]       = access && push_refuse;
 
   always_ff @(posedge i_clk) begin
@@ -558,29 +567,44 @@ module hy_control
   // Performance counters
   // ==========================================================================
 
-  // Only the frame-active and partial-render events are visible here.
-  // The other counters read zero until their units report events.
-  logic [COUNTERS-1:0][CNT_INC_W-1:0] counter_inc;
+  logic [STATES-1:0] may_discard;
 
   always_comb begin
-    counter_inc              = '0;
-    counter_inc[CNT_ACTIVE]  = CNT_INC_W'(phase_r != PHASE_IDLE);
-    counter_inc[CNT_PARTIAL] = CNT_INC_W'(pass_start_r && !final_r);
+    for (int k = 0; k < STATES; k++) begin
+      may_discard[k] = o_state_table[k].shader_may_discard;
+    end
   end
 
   hy_control_counters #(
     .COUNTERS (COUNTERS),
     .INC_W    (CNT_INC_W)
   ) u_counters (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_inc      (counter_inc),
-    .i_clear    (counter_clear),
-    .i_freeze   (freeze_r),
-    .i_rd       (access && !i_apb_pwrite && hit_counter && (addr[1:0] == 2'b00)),
-    .i_rd_index (5'((addr - ADDR_CNT_FIRST) >> 3)),
-    .i_rd_hi    (addr[2]),
-    .o_rd_data  (counter_data)
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_frame_active   (phase_r != PHASE_IDLE),
+    .i_partial_start  (pass_start_r && !final_r),
+    .i_bin_events     (i_bin_events),
+    .i_lm_events      (i_lm_events),
+    .i_raster_events  (i_raster_events),
+    .i_axi_rd_beat    (i_axi_events.rd_beat),
+    .i_axi_wr_beat    (i_axi_events.wr_beat),
+    .i_early_valid    (i_early_valid),
+    .i_early_ready    (i_early_ready),
+    .i_early          (i_early),
+    .i_late_valid     (i_late_valid),
+    .i_late_ready     (i_late_ready),
+    .i_late           (i_late),
+    .i_may_discard    (may_discard),
+    .i_shd_req_valid  (i_shd_req_valid),
+    .i_shd_req_ready  (i_shd_req_ready),
+    .i_retire_valid   (i_retire_valid),
+    .i_tile_done      (i_tile_done),
+    .i_clear          (counter_clear),
+    .i_freeze         (freeze_r),
+    .i_rd             (access && !i_apb_pwrite && hit_counter && (addr[1:0] == 2'b00)),
+    .i_rd_index       (5'((addr - ADDR_CNT_FIRST) >> 3)),
+    .i_rd_hi          (addr[2]),
+    .o_rd_data        (counter_data)
   );
 
 `ifndef SYNTHESIS

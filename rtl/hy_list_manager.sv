@@ -46,7 +46,9 @@ module hy_list_manager
     output hy_axi_w_t o_w,
     input  logic      i_b_valid,
     input  hy_axi_b_t i_b,
-    output logic      o_axi_err
+    output logic      o_axi_err,
+
+    output hy_lm_events_t o_events
 );
 
   localparam int LINES = SETS * WAYS;
@@ -537,6 +539,24 @@ module hy_list_manager
     end
   end
 
+  // ==========================================================================
+  // Counter events
+  // ==========================================================================
+
+  // An accepted entry is always written, so it counts at acceptance
+  always_comb begin
+    o_events = '0;
+    for (int e = 0; e < 2; e++) begin
+      if (accept && i_bin.ent_valid[e]) begin
+        if (i_bin.ent_group[e]) begin
+          o_events.group_entries = o_events.group_entries + 2'd1;
+        end else begin
+          o_events.tile_entries = o_events.tile_entries + 2'd1;
+        end
+      end
+    end
+  end
+
 `ifndef SYNTHESIS
   // The descriptor may change between frames, so only binning is checked
   property p_ptr_in_heap;
@@ -607,6 +627,18 @@ module hy_list_manager
     @(posedge i_clk) disable iff (!i_rst_n) o_flush_done |-> reserved_r == '0;
   endproperty
   assert property (p_flush_drained);
+
+  property p_entries_on_accept;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (o_events.tile_entries != '0 || o_events.group_entries != '0) |-> accept;
+  endproperty
+  assert property (p_entries_on_accept);
+
+  property p_entries_per_beat;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      ({1'b0, o_events.tile_entries} + {1'b0, o_events.group_entries}) == 3'(beat_entries & {2{accept}});
+  endproperty
+  assert property (p_entries_per_beat);
 `endif
 
 endmodule

@@ -455,4 +455,33 @@ package hy_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // ==========================================================================
+  // Counter and error events
+  // ==========================================================================
+
+  // One clock wide, counts per clock
+  typedef struct packed {
+    logic tri_received;
+    logic tri_culled;
+    logic tri_malformed;
+  } hy_bin_events_t;
+
+  typedef struct packed {
+    logic [1:0] tile_entries;
+    logic [1:0] group_entries;
+  } hy_lm_events_t;
+
+  typedef struct packed {
+    logic                           empty_entry;
+    logic                           coarse_reject;
+    logic [$clog2(2*LANES+1)-1:0]   quads;
+  } hy_raster_events_t;
+
+  typedef struct packed {
+    logic rd_err;
+    logic wr_err;
+    logic rd_beat;
+    logic wr_beat;
+  } hy_axi_events_t;
+
 endpackage

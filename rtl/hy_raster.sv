@@ -24,7 +24,8 @@ module hy_raster
     input  hy_block_flags_t                                          i_late_busy,
     input  logic                    [    LANES-1:0]                  i_pend_dec_valid,
     input  logic                    [    LANES-1:0][      BUF_W-1:0] i_pend_dec_buf,
-    input  logic                    [    LANES-1:0][BLOCK_IDX_W-1:0] i_pend_dec_blk
+    input  logic                    [    LANES-1:0][BLOCK_IDX_W-1:0] i_pend_dec_blk,
+    output hy_raster_events_t                                        o_events
 );
 
   import hy_setup_pkg::*;
@@ -102,7 +103,8 @@ module hy_raster
       .i_pend_dec_blk  (i_pend_dec_blk),
       .i_int_dec_valid (int_dec_valid),
       .i_int_dec_buf   (int_dec_buf),
-      .i_int_dec_blk   (int_dec_blk)
+      .i_int_dec_blk   (int_dec_blk),
+      .o_reject        (o_events.coarse_reject)
   );
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -142,7 +144,9 @@ module hy_raster
       .o_piece        (piece),
       .o_int_dec_valid(int_dec_valid),
       .o_int_dec_buf  (int_dec_buf),
-      .o_int_dec_blk  (int_dec_blk)
+      .o_int_dec_blk  (int_dec_blk),
+      .o_empty_entry  (o_events.empty_entry),
+      .o_quads        (o_events.quads)
   );
 
   // ==========================================================================

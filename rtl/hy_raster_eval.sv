@@ -20,7 +20,9 @@ module hy_raster_eval
     output hy_rpiece_t                   o_piece,
     output logic                         o_int_dec_valid,
     output logic       [      BUF_W-1:0] o_int_dec_buf,
-    output logic       [BLOCK_IDX_W-1:0] o_int_dec_blk
+    output logic       [BLOCK_IDX_W-1:0] o_int_dec_blk,
+    output logic                         o_empty_entry,
+    output logic       [$clog2(PIECE_QUADS+1)-1:0] o_quads
 );
 
   localparam int TM_W = STEP_W + QUAD_W + 2;
@@ -31,6 +33,7 @@ module hy_raster_eval
   localparam int SUM_W = EDGE_W + 2;
   localparam int LANE_SEL_W = $clog2(BLOCK_QUADS);
   localparam int RANK_W = $clog2(BLOCK_QUADS + 1);
+  localparam int QCNT_W = $clog2(PIECE_QUADS + 1);
 
   localparam logic signed [EDGE_SAT_W-1:0] EDGE_CLAMP = EDGE_SAT_W'(64'sd1 <<< 33);
   localparam logic signed [ZQ_W-1:0] ZQ_MAX = ZQ_W'((64'sd1 <<< (ZQ_W - 1)) - 1);
@@ -43,6 +46,7 @@ module hy_raster_eval
     logic [PIECE_QUADS-1:0]                 lane_valid;
     logic [PIECE_QUADS-1:0][LANE_SEL_W-1:0] lane_quad;
     logic                                   blk_end;
+    logic                                   reject;
     logic                                   tri_end;
   } piece_pos_t;
 
@@ -102,7 +106,8 @@ module hy_raster_eval
   assign piece_pos.slot    = p0_r.slot;
   assign piece_pos.bx      = p0_r.bx;
   assign piece_pos.by      = p0_r.by;
-  assign piece_pos.blk_end = blk_done && (p0_r.quad_mask != '0);
+  assign piece_pos.blk_end = blk_done && (p0_r.quad_mask != '0) && !p0_r.reject;
+  assign piece_pos.reject  = p0_r.reject;
   assign piece_pos.tri_end = blk_done && p0_r.tri_end;
 
   // ==========================================================================
@@ -376,13 +381,16 @@ module hy_raster_eval
   logic                   blk_had_r;
   logic                   tri_had_r;
   logic                   any_quad;
+  logic [PIECE_QUADS-1:0] cov_mask;
   logic [PIECE_QUADS-1:0] quad_mask;
 
   always_comb begin
     for (int l = 0; l < PIECE_QUADS; l++) begin
-      quad_mask[l] = (e5_cov_r[l] != '0);
+      cov_mask[l] = (e5_cov_r[l] != '0);
     end
   end
+
+  assign quad_mask = e5_r.reject ? '0 : cov_mask;
 
   assign any_quad = (quad_mask != '0);
 
@@ -399,6 +407,31 @@ module hy_raster_eval
   assign o_int_dec_valid = adv && e5_valid_r && e5_r.blk_end && !blk_had_r && !any_quad;
   assign o_int_dec_buf   = tri_e5.info.buf_id;
   assign o_int_dec_blk   = {e5_r.by, e5_r.bx};
+
+  // ==========================================================================
+  // Counter events
+  // ==========================================================================
+
+  // Coverage counts include rejected blocks
+  logic tri_covered_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tri_covered_r <= 1'b0;
+    end else if (adv && e5_valid_r) begin
+      tri_covered_r <= !e5_r.tri_end && (tri_covered_r || (cov_mask != '0));
+    end
+  end
+
+  assign o_empty_entry = adv && e5_valid_r && e5_r.tri_end && !tri_e5.kind_end && !tri_covered_r &&
+      (cov_mask == '0);
+
+  always_comb begin
+    o_quads = '0;
+    for (int l = 0; l < PIECE_QUADS; l++) begin
+      o_quads = o_quads + QCNT_W'(adv && e5_valid_r && cov_mask[l]);
+    end
+  end
 
   // ==========================================================================
   // Piece hold
@@ -490,6 +523,17 @@ module hy_raster_eval
     @(posedge i_clk) disable iff (!i_rst_n) (adv && merge_blk) |-> hold_valid_r;
   endproperty
   assert property (p_merge_has_hold);
+
+  property p_rejected_no_piece;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (e5_valid_r && e5_r.reject) |-> (quad_mask == '0) && !e5_r.blk_end;
+  endproperty
+  assert property (p_rejected_no_piece);
+
+  property p_end_item_uncovered;
+    @(posedge i_clk) disable iff (!i_rst_n) (e5_valid_r && tri_e5.kind_end) |-> (cov_mask == '0);
+  endproperty
+  assert property (p_end_item_uncovered);
 
   property p_hold_not_empty;
     @(posedge i_clk) disable iff (!i_rst_n)

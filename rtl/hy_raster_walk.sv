@@ -29,7 +29,8 @@ module hy_raster_walk
     input  logic             [      LANES-1:0][BLOCK_IDX_W-1:0] i_pend_dec_blk,
     input  logic                                                i_int_dec_valid,
     input  logic             [      BUF_W-1:0]                  i_int_dec_buf,
-    input  logic             [BLOCK_IDX_W-1:0]                  i_int_dec_blk
+    input  logic             [BLOCK_IDX_W-1:0]                  i_int_dec_blk,
+    output logic                                                o_reject
 );
 
   localparam int BASE_W = EDGE_W + 1;
@@ -335,12 +336,17 @@ module hy_raster_walk
   // when it moves on, because the decision may change while the walk waits.
   assign adv             = i_blk_room && !(accept && pend_full);
 
-  assign o_blk_push      = adv && s3_valid_r && (accept || s3_r.last);
+  // Rejected blocks still go to the evaluator, which counts their covered
+  // quads and drops them, so the counters do not depend on the bounds.
+  assign o_blk_push      = adv && s3_valid_r && ((s3_mask_r != '0) || s3_r.last);
   assign o_blk.slot      = s3_r.slot;
   assign o_blk.bx        = s3_r.bx;
   assign o_blk.by        = s3_r.by;
-  assign o_blk.quad_mask = accept ? s3_mask_r : '0;
+  assign o_blk.quad_mask = s3_mask_r;
+  assign o_blk.reject    = coarse_reject;
   assign o_blk.tri_end   = s3_r.last;
+
+  assign o_reject        = adv && s3_valid_r && (s3_mask_r != '0) && coarse_reject;
 
   // ==========================================================================
   // Pending counts
@@ -398,9 +404,15 @@ module hy_raster_walk
   assert property (p_int_dec_no_underflow);
 
   property p_accept_has_sub_blocks;
-    @(posedge i_clk) disable iff (!i_rst_n) (o_blk_push && o_blk.quad_mask != '0) |-> !coarse_reject;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (o_blk_push && o_blk.quad_mask != '0 && !o_blk.reject) |-> accept;
   endproperty
   assert property (p_accept_has_sub_blocks);
+
+  property p_reject_pushed;
+    @(posedge i_clk) disable iff (!i_rst_n) o_reject |-> (o_blk_push && o_blk.reject && !accept);
+  endproperty
+  assert property (p_reject_pushed);
 `endif
 
 endmodule

@@ -76,12 +76,13 @@ package hy_setup_pkg;
 
   // Block handed from the walk to the evaluator, quad q of the block at
   // column q % 4 and row q / 4. An empty mask carries only the end of its
-  // triangle.
+  // triangle. A rejected block is evaluated for the counters only.
   typedef struct packed {
     logic [SLOT_W-1:0]      slot;
     logic [BLOCK_W-1:0]     bx;
     logic [BLOCK_W-1:0]     by;
     logic [BLOCK_QUADS-1:0] quad_mask;
+    logic                   reject;
     logic                   tri_end;
   } hy_rblock_t;
 

@@ -87,8 +87,28 @@ module hy_tbr_top
   logic            pass_start;
   logic            pass_final;
   logic            pass_done;
-  logic [AXI_CLIENTS-1:0] axi_err;
   logic            shd_rsp_err;
+  hy_bin_events_t    bin_events;
+  hy_lm_events_t     lm_events;
+  hy_raster_events_t raster_events;
+  hy_axi_events_t    axi_events;
+  logic              chain_err;
+
+  // The arbiter reports bus errors from RRESP and BRESP, so the per-client
+  // error pulses are left unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [AXI_CLIENTS-1:0] axi_err;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Pipeline wires, declared here because control taps them
+  logic          [LANES-1:0] early_valid;
+  logic                      early_ready;
+  hy_tquad_t     [LANES-1:0] early;
+  logic          [LANES-1:0] rdy_valid;
+  logic                      rdy_ready;
+  hy_ready_t     [LANES-1:0] rdy;
+  logic          [LANES-1:0] retire_valid;
+  logic                      tile_done;
 
   hy_control u_control (
     .i_clk             (i_clk),
@@ -118,8 +138,22 @@ module hy_tbr_top
     .o_pass_start      (pass_start),
     .o_pass_final      (pass_final),
     .i_pass_done       (pass_done),
-    .i_axi_err         (axi_err),
-    .i_shd_rsp_err     (shd_rsp_err)
+    .i_bin_events      (bin_events),
+    .i_lm_events       (lm_events),
+    .i_raster_events   (raster_events),
+    .i_axi_events      (axi_events),
+    .i_chain_err       (chain_err),
+    .i_shd_rsp_err     (shd_rsp_err),
+    .i_early_valid     (early_valid),
+    .i_early_ready     (early_ready),
+    .i_early           (early),
+    .i_late_valid      (rdy_valid),
+    .i_late_ready      (rdy_ready),
+    .i_late            (rdy),
+    .i_shd_req_valid   (o_shd_req_valid),
+    .i_shd_req_ready   (i_shd_req_ready),
+    .i_retire_valid    (retire_valid),
+    .i_tile_done       (tile_done)
   );
 
   // ==========================================================================
@@ -194,7 +228,8 @@ module hy_tbr_top
     .i_axi_rid     (i_axi_rid),
     .i_axi_rdata   (i_axi_rdata),
     .i_axi_rresp   (i_axi_rresp),
-    .i_axi_rlast   (i_axi_rlast)
+    .i_axi_rlast   (i_axi_rlast),
+    .o_events      (axi_events)
   );
 
   // ==========================================================================
@@ -221,7 +256,8 @@ module hy_tbr_top
     .o_bin_done    (bin_done),
     .o_bin_valid   (bin_valid),
     .i_bin_ready   (bin_ready),
-    .o_bin         (bin)
+    .o_bin         (bin),
+    .o_events      (bin_events)
   );
 
   logic                    map_rd;
@@ -259,7 +295,8 @@ module hy_tbr_top
     .o_w               (cl_w[CL_LIST]),
     .i_b_valid         (cl_b_valid[CL_LIST]),
     .i_b               (cl_b[CL_LIST]),
-    .o_axi_err         (axi_err[CL_LIST])
+    .o_axi_err         (axi_err[CL_LIST]),
+    .o_events          (lm_events)
   );
 
   // ==========================================================================
@@ -272,7 +309,6 @@ module hy_tbr_top
   logic           clear_valid;
   logic           clear_ready;
   hy_clear_tile_t clear_tile;
-  logic           tile_done;
   logic           wb_idle;
 
   hy_tile_scheduler u_tile_scheduler (
@@ -300,7 +336,8 @@ module hy_tbr_top
     .o_clear       (clear_tile),
     .i_tile_done   (tile_done),
     .i_wb_idle     (wb_idle),
-    .o_axi_err     (axi_err[CL_SCHED])
+    .o_axi_err     (axi_err[CL_SCHED]),
+    .o_chain_err   (chain_err)
   );
 
   // ==========================================================================
@@ -353,7 +390,8 @@ module hy_tbr_top
     .i_late_busy      (late_busy),
     .i_pend_dec_valid (pend_dec_valid),
     .i_pend_dec_buf   (pend_dec_buf),
-    .i_pend_dec_blk   (pend_dec_blk)
+    .i_pend_dec_blk   (pend_dec_blk),
+    .o_events         (raster_events)
   );
 
   // ==========================================================================
@@ -363,16 +401,9 @@ module hy_tbr_top
   logic          [LANES-1:0] tquad_valid;
   logic                      tquad_ready;
   hy_tquad_t     [LANES-1:0] tquad;
-  logic          [LANES-1:0] early_valid;
-  logic                      early_ready;
-  hy_tquad_t     [LANES-1:0] early;
-  logic          [LANES-1:0] rdy_valid;
-  logic                      rdy_ready;
-  hy_ready_t     [LANES-1:0] rdy;
   logic          [LANES-1:0] blend_valid;
   logic                      blend_ready;
   hy_blend_in_t  [LANES-1:0] blend;
-  logic          [LANES-1:0] retire_valid;
   logic [LANES-1:0][TAG_W-1:0] retire_tag;
   logic                      tile_start_valid;
   hy_tile_info_t             tile_start;

@@ -37,7 +37,8 @@ module hy_tile_scheduler
   input  logic           i_tile_done,
   input  logic           i_wb_idle,
 
-  output logic           o_axi_err
+  output logic           o_axi_err,
+  output logic           o_chain_err
 );
 
   localparam int TILE_FIFO  = 4;
@@ -245,12 +246,7 @@ module hy_tile_scheduler
     .o_idle       (reads_idle)
   );
 
-  // A broken chain ends its list here. No status port carries the event to
-  // ERR_STATUS.LIST_CHAIN yet.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic chain_err_unused;
-  assign chain_err_unused = chain_err;
-  /* verilator lint_on UNUSEDSIGNAL */
+  assign o_chain_err = chain_err;
 
   // ==========================================================================
   // Pass completion
@@ -334,6 +330,11 @@ module hy_tile_scheduler
       (o_work_valid && i_work_ready && o_work.kind_end) |=> (!o_work_valid || o_work.tile_first);
   endproperty
   assert property (p_first_on_first);
+
+  property p_chain_err_on_return;
+    @(posedge i_clk) disable iff (!i_rst_n) o_chain_err |-> ret_valid;
+  endproperty
+  assert property (p_chain_err_on_return);
 `endif
 
 endmodule

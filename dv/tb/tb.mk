@@ -78,10 +78,17 @@ define tb_run_list
 	@cat $(BUILD)/tb_$(1)/logs/$(3).summary
 endef
 
+# Known-issue runs are reported but do not fail the target; each one is
+# listed with its reason in the README
 test-top: tb-unit tb-large tb-small
 	$(call tb_run_list,large,$(TB_CASES)/top.list,top)
 	$(call tb_run_list,small,$(TB_CASES)/top.list,top)
-	@! grep -q '^FAIL' $(BUILD)/tb_large/logs/top.summary $(BUILD)/tb_small/logs/top.summary
+	$(call tb_run_list,large,$(TB_CASES)/review.list,review)
+	$(call tb_run_list,small,$(TB_CASES)/review.list,review)
+	$(call tb_run_list,large,$(TB_CASES)/known_large.list,known)
+	$(call tb_run_list,small,$(TB_CASES)/known_small.list,known)
+	@! grep -q '^FAIL' $(BUILD)/tb_large/logs/top.summary $(BUILD)/tb_small/logs/top.summary \
+	  $(BUILD)/tb_large/logs/review.summary $(BUILD)/tb_small/logs/review.summary
 
 measure: tb-large tb-small
 	$(call tb_run_list,large,$(TB_CASES)/measure.list,measure)

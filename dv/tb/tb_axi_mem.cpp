@@ -106,7 +106,8 @@ void AxiMemory::accept_read(const AxiPins& pins, uint64_t now) {
   read_serial_++;
 
   // Reads must not overlap bytes of an outstanding write
-  for (uint64_t address = low; address < high; address++) {
+  bool shared_beat = (config_.shared_beat_ids >> pins.arid) & 1u;
+  for (uint64_t address = low; !shared_beat && address < high; address++) {
     auto hit = pending_bytes_.find(address);
     if (hit != pending_bytes_.end()) {
       Log::error("axi", format("AR id %u 0x%llx reads byte 0x%llx of an outstanding write",
@@ -117,7 +118,7 @@ void AxiMemory::accept_read(const AxiPins& pins, uint64_t now) {
   }
   for (auto& entry : writes_) {
     WriteBurst& write = *entry.second;
-    if (write.complete) continue;
+    if (write.complete || shared_beat) continue;
     uint64_t write_high = write.address + static_cast<uint64_t>(write.len + 1) * config_.bus_bytes;
     if (write.address < high && low < write_high) write.watches.push_back({low, high, read_serial_});
   }

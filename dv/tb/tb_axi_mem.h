@@ -97,6 +97,10 @@ struct AxiConfig {
   int      max_writes        = 32;
   uint32_t read_ids          = 0x7;
   uint32_t write_ids         = 0x5;
+  // The list manager's header refills read whole beats whose other
+  // headers may be in flight; the bytes it uses are checked through the
+  // decoded lists instead
+  uint32_t shared_beat_ids   = 0x1;
 };
 
 struct AxiStats {

@@ -58,6 +58,82 @@ void close_packet(hy_ref::Frame& frame) {
 }
 
 // ============================================================================
+// Frame files
+// ============================================================================
+
+// One record per line: the descriptor, every render state and every beat
+bool write_frame(const std::string& path, const hy_ref::Frame& frame) {
+  FILE* file = fopen(path.c_str(), "w");
+  if (!file) return false;
+  const hy_ref::Desc& desc = frame.desc;
+  fprintf(file, "desc %u %u %d %d 0x%llx %u 0x%llx 0x%llx 0x%llx %u 0x%llx 0x%llx 0x%08x 0x%08x\n",
+          desc.width, desc.height, desc.rgb10a2, desc.store_ds,
+          static_cast<unsigned long long>(desc.color_base), desc.color_stride,
+          static_cast<unsigned long long>(desc.ds_base),
+          static_cast<unsigned long long>(desc.spill_base),
+          static_cast<unsigned long long>(desc.heap_base), desc.heap_size,
+          static_cast<unsigned long long>(desc.tile_hdr_base),
+          static_cast<unsigned long long>(desc.group_hdr_base), desc.clear_color, desc.clear_ds);
+  for (int state = 0; state < 64; state++) {
+    fprintf(file, "state %d", state);
+    for (uint32_t word : frame.states[state].w) fprintf(file, " 0x%08x", word);
+    fprintf(file, "\n");
+  }
+  for (const hy_ref::Beat& beat : frame.beats) {
+    fprintf(file, "beat %d %d", beat.no_triangle, beat.last);
+    for (uint32_t word : beat.data) fprintf(file, " 0x%08x", word);
+    fprintf(file, "\n");
+  }
+  return fclose(file) == 0;
+}
+
+bool read_frame(const std::string& path, hy_ref::Frame& frame) {
+  FILE* file = fopen(path.c_str(), "r");
+  if (!file) return false;
+  frame = hy_ref::Frame{};
+  char   kind[16];
+  bool   good = true;
+  while (good && fscanf(file, "%15s", kind) == 1) {
+    if (kind[0] == '#') {
+      int character;
+      while ((character = fgetc(file)) != '\n' && character != EOF) {
+      }
+    } else if (std::string(kind) == "desc") {
+      hy_ref::Desc&      desc = frame.desc;
+      int                rgb10a2 = 0, store_ds = 0;
+      unsigned long long color = 0, ds = 0, spill = 0, heap = 0, tile = 0, group = 0;
+      good = fscanf(file, "%u %u %d %d %llx %u %llx %llx %llx %u %llx %llx %x %x", &desc.width,
+                    &desc.height, &rgb10a2, &store_ds, &color, &desc.color_stride, &ds, &spill,
+                    &heap, &desc.heap_size, &tile, &group, &desc.clear_color, &desc.clear_ds) == 14;
+      desc.rgb10a2        = rgb10a2;
+      desc.store_ds       = store_ds;
+      desc.color_base     = color;
+      desc.ds_base        = ds;
+      desc.spill_base     = spill;
+      desc.heap_base      = heap;
+      desc.tile_hdr_base  = tile;
+      desc.group_hdr_base = group;
+    } else if (std::string(kind) == "state") {
+      int state = 0;
+      good = fscanf(file, "%d", &state) == 1 && state >= 0 && state < 64;
+      for (int word = 0; good && word < 8; word++) good = fscanf(file, "%x", &frame.states[state].w[word]) == 1;
+    } else if (std::string(kind) == "beat") {
+      hy_ref::Beat beat{};
+      int          no_triangle = 0, last = 0;
+      good = fscanf(file, "%d %d", &no_triangle, &last) == 2;
+      for (int word = 0; good && word < 8; word++) good = fscanf(file, "%x", &beat.data[word]) == 1;
+      beat.no_triangle = no_triangle;
+      beat.last        = last;
+      frame.beats.push_back(beat);
+    } else {
+      good = false;
+    }
+  }
+  fclose(file);
+  return good && !frame.beats.empty();
+}
+
+// ============================================================================
 // Session
 // ============================================================================
 
@@ -72,6 +148,10 @@ Session::Session(Harness& harness)
 }
 
 int Session::add(const hy_ref::Frame& frame) {
+  if (!dump_prefix.empty()) {
+    std::string path = format("%s_%zu.frame", dump_prefix.c_str(), frames.size());
+    if (!write_frame(path, frame)) Log::error("harness", "cannot write " + path);
+  }
   FrameCase entry;
   entry.frame    = frame;
   entry.expected = hy_ref::run_frame(build().reference, frame);
@@ -341,6 +421,26 @@ std::string list_text(const std::vector<uint32_t>& values) {
 
 }  // namespace
 
+// Triangles over one pixel, in submission order, to start triage from
+void Session::print_cover(int index, uint32_t x, uint32_t y) const {
+  const hy_ref::Frame& frame = frames[index].frame;
+  std::string          text;
+  uint32_t             seq = 0;
+  for (const auto& beat : frame.beats) {
+    if (beat.no_triangle) continue;
+    hy_ref::Triangle triangle = hy_ref::decode_triangle(beat);
+    uint32_t         samples  = 0;
+    for (int sample = 0; sample < 4; sample++) {
+      int64_t sx = 256 * static_cast<int64_t>(x) + 16 * hy_ref::SAMPLE_X[sample];
+      int64_t sy = 256 * static_cast<int64_t>(y) + 16 * hy_ref::SAMPLE_Y[sample];
+      if (!triangle.malformed && hy_ref::inside(triangle, sx, sy)) samples |= 1u << sample;
+    }
+    if (samples) text += format(" %u (state %u, samples 0x%x)", seq, triangle.state_id, samples);
+    seq++;
+  }
+  printf("  frame %d pixel (%u, %u) is covered by:%s\n", index, x, y, text.empty() ? " none" : text.c_str());
+}
+
 bool Session::check(int index) {
   const FrameCase&        entry    = frames[index];
   const hy_ref::Desc&     desc     = entry.frame.desc;
@@ -351,6 +451,7 @@ bool Session::check(int index) {
 
   // Color surface
   uint64_t mismatches = 0;
+  uint32_t first_x = 0, first_y = 0;
   for (uint32_t y = 0; y < desc.height; y++) {
     for (uint32_t x = 0; x < desc.width; x++) {
       uint32_t seen = memory.read32(desc.color_base + y * static_cast<uint64_t>(desc.color_stride) + 4 * x);
@@ -358,11 +459,18 @@ bool Session::check(int index) {
       if (seen != want && ++mismatches <= shown) {
         printf("  frame %d color (%u, %u) tile (%u, %u): 0x%08x, expected 0x%08x\n", index, x, y,
                x / build().tile_px, y / build().tile_px, seen, want);
+        if (mismatches == 1) {
+          first_x = x;
+          first_y = y;
+        }
       }
     }
   }
-  if (mismatches) Log::error("check", format("frame %d: %llu color pixels differ", index,
-                                             static_cast<unsigned long long>(mismatches)));
+  if (mismatches) {
+    Log::error("check", format("frame %d: %llu color pixels differ", index,
+                               static_cast<unsigned long long>(mismatches)));
+    print_cover(index, first_x, first_y);
+  }
 
   // Depth-stencil surface
   if (desc.store_ds) {

@@ -97,12 +97,14 @@ class Session {
 
   DecodedList decode(const hy_ref::Desc& desc, uint64_t header, uint32_t max_chunks);
   bool        header_written(uint64_t header) const;
+  void        print_cover(int index, uint32_t x, uint32_t y) const;
 
   std::vector<FrameCase> frames;
   uint32_t               frames_done = 0;
   uint64_t               shader_requests = 0;
   bool                   check_coverage  = true;
   bool                   check_on_hang   = false;
+  std::string            dump_prefix;
 
   static constexpr uint32_t SENTINEL_LO = 0xFFFFFFFFu;
   static constexpr uint32_t SENTINEL_HI = 0x0FFFFFFFu;
@@ -127,5 +129,7 @@ hy_ref::StateWords plain_state();
 uint64_t           tiles_x(const hy_ref::Desc& desc);
 uint64_t           tiles_y(const hy_ref::Desc& desc);
 void               close_packet(hy_ref::Frame& frame);
+bool               write_frame(const std::string& path, const hy_ref::Frame& frame);
+bool               read_frame(const std::string& path, hy_ref::Frame& frame);
 
 }  // namespace tb

@@ -43,7 +43,8 @@ int main(int argc, char** argv) {
   uint64_t    seed       = seed_text ? strtoull(seed_text, nullptr, 0) : 1;
   if (!name) {
     fprintf(stderr, "usage: %s +test=NAME [+seed=N] [+trace=FILE] [+axi_trace] [+stall=N] "
-                    "[+shader_latency=MIN:MAX] [+check_on_hang] [+list]\n", argv[0]);
+                    "[+shader_latency=MIN:MAX] [+check_on_hang] [+dump_frames=PREFIX] "
+                    "[+frames=FILE,FILE] [+backpressure] [+list]\n", argv[0]);
     return 2;
   }
 
@@ -61,6 +62,8 @@ int main(int argc, char** argv) {
   Session session(harness);
   if (trace_path) harness.open_trace(trace_path);
   session.check_on_hang = plus_argument(argc, argv, "+check_on_hang") != nullptr;
+  if (const char* prefix = plus_argument(argc, argv, "+dump_frames=")) session.dump_prefix = prefix;
+  if (const char* files = plus_argument(argc, argv, "+frames=")) frame_files = files;
   harness.memory.trace = plus_argument(argc, argv, "+axi_trace") != nullptr;
   if (const char* latency = plus_argument(argc, argv, "+shader_latency=")) {
     int low = 40, high = 120;
@@ -74,6 +77,7 @@ int main(int argc, char** argv) {
   if (const char* stall = plus_argument(argc, argv, "+stall=")) harness.stall_limit = strtoull(stall, nullptr, 0);
   harness.reset();
 
+  if (plus_argument(argc, argv, "+backpressure")) randomize_backpressure(harness);
   TestContext test{harness, session, seed};
   bool        good = chosen->function(test);
   good           = good && Log::errors() == 0;
