@@ -12,10 +12,10 @@ YOSYS      ?= yosys
 
 VLT_FLAGS  := --lint-only -Wall --top-module hy_tbr_top rtl/hy_lint.vlt
 
-.PHONY: all lint elab test model clean $(addprefix lint-,$(BUILDS)) \
+.PHONY: all lint elab test model mutants clean $(addprefix lint-,$(BUILDS)) \
         $(addprefix elab-,$(BUILDS))
 
-all: lint test elab
+all: lint test elab mutants
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -43,8 +43,9 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 
 include dv/ref/ref.mk
 include dv/tb/tb.mk
--include dv/unit/quad_order/unit.mk
--include dv/unit/list_manager/unit.mk
+include dv/unit/quad_order/unit.mk
+include dv/unit/list_manager/unit.mk
+include dv/mutants/mutants.mk
 
 test: test-ref test-list-manager test-quad-order test-top measure
 

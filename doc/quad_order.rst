@@ -286,8 +286,8 @@ Unit testbench
 
 ``make test-quad-order`` builds ``hy_quad_order`` in both builds with
 Verilator and assertions on. Each of six seeds runs 40 tiles of random
-triangles in three environments, and each build runs one rate check. The
-environments are listed in the following table.
+triangles in three environments, and each build runs one rate check and one
+fairness check. The environments are listed in the following table.
 
 ==========  ===================================================================
 Mode        Environment
@@ -298,6 +298,8 @@ race        A blended quad retires in the clock a later quad sharing one of
             its pixels is offered at the early port (or after 40 clocks)
 rate        No back pressure, no early kills, every beat a pair, shader
             latency 40 to 120 clocks, 20 tiles of up to 200 triangles
+fair        Directed picker windows, one tile for each ordered pair of quad
+            banks, lone quads only, no early kills
 ==========  ===================================================================
 
 Quads fall in a window of 8x8 quads (2x2 in race mode, the whole tile in the
@@ -316,6 +318,19 @@ its tile retired, that every pixel finishes and every tag is released, and
 that progress never stops for 20,000 clocks. The rate check fails below 1.8
 requests per clock in the large build and 0.9 in the small one.
 
+The fairness check gives each lane, in every tile, a pool of 12 quads in one
+quad bank and one target quad in another bank, all at their own positions so
+that none waits on another. The ready port is held low while the shader
+returns the lane's pool and then its target, and the other lane returns
+nothing. The first pool quad is picked into the output stage, where it is
+held. The port is then opened on every clock, and the target must leave
+within five beats of the opening. After a pick the lane's bank priority
+starts at the bank above the one taken, so every other bank is picked at most
+once before the target's bank comes first. That gives at most four picks, and
+the held beat adds one. A picker that lets the busy bank keep priority
+instead delays the target until the pool has drained, which is 12 beats or
+more.
+
 Two fault builds drop one line of the link stage and compile the RTL
 assertions out, so that the testbench's own checks must catch them. The
 results of the last run are listed in the following table.
@@ -327,6 +342,7 @@ Large build, 6 seeds, fast, slow and race    Pass (82 to 156 races per race run)
 Small build, 6 seeds, fast, slow and race    Pass (54 to 88 races per race run)
 Rate check, large build                      1.943 requests per clock
 Rate check, small build                      0.992 requests per clock
+Fairness check, both builds                  Pass (target always on beat 2)
 Fault: no same-clock retire compare          Fails in 12 of 12 runs (stall)
 Fault: no scoreboard forwarding              Fails in 12 of 12 runs (stall or order)
 ===========================================  ==========================================

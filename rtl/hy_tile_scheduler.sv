@@ -108,8 +108,10 @@ module hy_tile_scheduler
     walk_tile.group_listed       = walk_group_listed;
   end
 
+  // Buffer and sequence run on across frames, because a coarse-bounds owner
+  // left live by the previous frame must never match a new tile's number
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_frame_start) begin
+    if (!i_rst_n) begin
       buf_r <= '0;
       seq_r <= '0;
     end else if (walk_take) begin

@@ -70,6 +70,8 @@ tb-unit: $(BUILD)/tb_unit/tb_unit
 define tb_run_list
 	@mkdir -p $(BUILD)/tb_$(1)/logs
 	@grep -v '^#' $(2) | awk 'NF == 2' | \
+	  awk 'NR == FNR { if ($$0 !~ /^#/ && NF == 2) known[$$1 " " $$2] = 1; next } \
+	       !(($$1 " " $$2) in known) || "$(3)" == "known"' $(TB_CASES)/known_$(1).list - | \
 	  xargs -r -P $(TB_JOBS) -L 1 sh -c 'timeout 900 $(BUILD)/tb_$(1)/Vhy_tbr_top $(TB_RUN) \
 	    +verilator+seed+$$1 +test=$$0 +seed=$$1 > $(BUILD)/tb_$(1)/logs/$$0_$$1.log 2>&1; \
 	    status=$$?; tail -n 1 $(BUILD)/tb_$(1)/logs/$$0_$$1.log | grep -q "^PASS" || status=1; \

@@ -4,6 +4,7 @@
 
 #include <verilated.h>
 
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -126,6 +127,7 @@ struct Quad {
   bool returned = false;
   bool picked = false;
   bool retired = false;
+  bool target = false;
   uint64_t color_seed = 0;
   unsigned discard = 0;
 };
@@ -218,6 +220,7 @@ struct Profile {
   int free_max = 6;
   bool race = false;         // hold retirements for a racing successor
   int race_hold = 40;
+  bool fair = false;         // directed picker fairness windows
 };
 
 static Profile profile;
@@ -284,6 +287,64 @@ static void make_stimulus(int tiles, int max_triangles) {
 }
 
 // ----------------------------------------------------------------------------
+// Picker fairness
+// ----------------------------------------------------------------------------
+
+static const int BANKS = 4;
+static const int FAIR_POOL = 12;
+static const int FAIR_BOUND = BANKS + 1;
+
+static int bank_of(int qx, int qy) { return ((qy & 1) << 1) | (qx & 1); }
+
+static int lane_of(int tag) { return LANES > 1 ? (tag & 1) : 0; }
+
+// One tile per ordered pair of banks. Each lane gets a pool of quads in the
+// busy bank followed by one target quad in the other bank. Every quad has its
+// own position, so no quad waits on another.
+static int make_fair_stimulus() {
+  int side = TILE_PX / 4;
+  int tile = 0;
+  for (int busy = 0; busy < BANKS; busy++) {
+    for (int other = 0; other < BANKS; other++) {
+      if (other == busy) continue;
+      int count = LANES * (FAIR_POOL + 1);
+      for (int n = 0; n < count; n++) {
+        bool target = n >= LANES * FAIR_POOL;
+        int bank = target ? other : busy;
+        int slot = target ? n - LANES * FAIR_POOL : n;
+        Quad q;
+        q.id = (int)quads.size();
+        q.tile = tile;
+        q.buf = tile % TILE_BUFS;
+        q.first = n == 0;
+        q.target = target;
+        q.qx = 2 * (slot % side) + (bank & 1);
+        q.qy = 2 * (slot / side) + (bank >> 1);
+        q.cov = 0xFFFF;
+        q.rec_off = (uint32_t)rng();
+        q.z0 = rng();
+        for (int p = 0; p < 4; p++) pixel(q.tile, q.qx, q.qy, p).order.push_back(q.id);
+        Beat beat;
+        beat.lane.push_back(q.id);
+        beats.push_back(beat);
+        quads.push_back(q);
+      }
+      Beat end;
+      Quad q;
+      q.id = (int)quads.size();
+      q.end = true;
+      q.tile = tile;
+      q.buf = tile % TILE_BUFS;
+      quads.push_back(q);
+      end.lane.push_back(q.id);
+      beats.push_back(end);
+      tile++;
+    }
+  }
+  return tile;
+}
+
+// ----------------------------------------------------------------------------
 // Port packing
 // ----------------------------------------------------------------------------
 
@@ -342,6 +403,7 @@ int main(int argc, char** argv) {
     if (!std::strcmp(argv[i], "--slow")) mode = "slow";
     if (!std::strcmp(argv[i], "--rate")) mode = "rate";
     if (!std::strcmp(argv[i], "--race")) mode = "race";
+    if (!std::strcmp(argv[i], "--fair")) mode = "fair";
     if (!std::strncmp(argv[i], "--min-rate=", 11)) min_rate = std::atof(argv[i] + 11);
   }
   if (mode == "slow") {
@@ -365,9 +427,17 @@ int main(int argc, char** argv) {
     profile.span = TILE_PX / 2;
     profile.shader_min = 40;
     profile.shader_max = 120;
+  } else if (mode == "fair") {
+    profile.fair = true;
+    profile.kill = 0.0;
+    profile.respond = 1.0;
   }
   rng.seed(seed);
-  make_stimulus(tiles, triangles);
+  if (profile.fair) {
+    tiles = make_fair_stimulus();
+  } else {
+    make_stimulus(tiles, triangles);
+  }
 
   Vhy_quad_order* top = new Vhy_quad_order;
   drive_states(top);
@@ -392,6 +462,20 @@ int main(int argc, char** argv) {
   std::vector<int> buf_tile(TILE_BUFS, -1);
   int next_claim = 0;
 
+  // Fairness window, one tile and lane at a time
+  enum { FILL, SETTLE, OPEN };
+  int window_tile = 0, window_lane = 0, window_step = FILL, window_beats = 0;
+  int windows = 0, longest_wait = 0;
+  uint64_t settle_end = 0;
+  int pool_ready = 0, pool_size = 0;
+  bool tile_reserved = false;
+
+  // Only the window's lane returns, and its target after the whole pool
+  auto fair_release = [&](const Quad& q) {
+    if (window_step != FILL || q.tile != window_tile || lane_of(q.tag) != window_lane) return false;
+    return !q.target || (tile_reserved && pool_ready == pool_size);
+  };
+
   auto tick = [&](bool rst) {
     top->i_rst_n = !rst;
     top->i_clk = 0;
@@ -410,6 +494,50 @@ int main(int argc, char** argv) {
       CHECK(false, "no progress for 20000 clocks (deadlock), %d of %d tiles freed", tiles_freed,
             tiles);
       break;
+    }
+
+    // Fairness window ------------------------------------------------------
+    if (profile.fair && window_tile < tiles) {
+      int targets = 0, targets_ready = 0, picked = 0, members = 0;
+      pool_ready = pool_size = 0;
+      tile_reserved = true;
+      for (const Quad& q : quads) {
+        if (q.tile != window_tile || q.end) continue;
+        if (q.tag < 0) {
+          tile_reserved = false;
+          continue;
+        }
+        if (lane_of(q.tag) != window_lane) continue;
+        members++;
+        picked += q.picked;
+        if (q.target) {
+          targets++;
+          targets_ready += q.returned;
+        } else {
+          pool_size++;
+          pool_ready += q.returned;
+        }
+      }
+
+      if (window_step == FILL && tile_reserved && (targets != 1 || pool_size <= 2 * BANKS)) {
+        CHECK(false, "fairness tile %d lane %d has %d pool and %d target quads", window_tile,
+              window_lane, pool_size, targets);
+        window_step = OPEN;
+      } else if (window_step == FILL && tile_reserved && targets_ready == targets) {
+        window_step = SETTLE;
+        settle_end = cycle + 4;
+      } else if (window_step == SETTLE && cycle >= settle_end) {
+        window_step = OPEN;
+        window_beats = 0;
+        windows++;
+      } else if (window_step == OPEN && picked == members) {
+        window_step = FILL;
+        tile_reserved = false;
+        if (++window_lane == LANES) {
+          window_lane = 0;
+          window_tile++;
+        }
+      }
     }
 
     // Inputs ---------------------------------------------------------------
@@ -451,7 +579,8 @@ int main(int argc, char** argv) {
       auto& pend = shader[l];
       std::vector<size_t> due;
       for (size_t i = 0; i < pend.size(); i++)
-        if (pend[i].due <= cycle) due.push_back(i);
+        if (pend[i].due <= cycle && (!profile.fair || fair_release(quads[pend[i].id])))
+          due.push_back(i);
       if (!due.empty() && chance(profile.respond)) {
         size_t pick = due[rand_int(0, (int)due.size() - 1)];
         Quad& q = quads[pend[pick].id];
@@ -469,6 +598,7 @@ int main(int argc, char** argv) {
     }
 
     top->i_ready_ready = chance(ready_p);
+    if (profile.fair) top->i_ready_ready = window_step == OPEN;
 
     // In race mode a quad waits in the blender until a later quad sharing a
     // pixel is offered at the early port, and then retires in that clock, so
@@ -638,6 +768,15 @@ int main(int argc, char** argv) {
         if (id < 0) continue;
         Quad& q = quads[id];
         q.picked = true;
+        if (profile.fair && window_step == OPEN && q.tile == window_tile) {
+          window_beats++;
+          if (q.target) {
+            longest_wait = std::max(longest_wait, window_beats);
+            CHECK(window_beats <= FAIR_BOUND,
+                  "quad %d in bank %d picked at beat %d of its window, bound %d", id,
+                  bank_of(q.qx, q.qy), window_beats, FAIR_BOUND);
+          }
+        }
         CHECK(get(top->o_ready, base + READY.lsb.at("cov"), 16) == q.early_cov,
               "ready coverage of quad %d", id);
         CHECK(get(top->o_ready, base + READY.lsb.at("late"), 1) == q.late, "ready late of %d", id);
@@ -740,11 +879,18 @@ int main(int argc, char** argv) {
                     : 0.0;
   CHECK(rate >= min_rate, "request rate %.3f below %.3f per clock", rate, min_rate);
   if (profile.race) CHECK(races > 0, "no retirement met a registration");
+  if (profile.fair)
+    CHECK(windows == tiles * LANES, "only %d of %d fairness windows opened", windows,
+          tiles * LANES);
   std::printf("%s seed %llu %s: %zu quads, %llu killed, %llu requests (%.3f per clock), "
-              "%llu retired, %llu paired picks, %llu races, %llu clocks\n",
+              "%llu retired, %llu paired picks, %llu races, %llu clocks",
               errors ? "FAIL" : "PASS", (unsigned long long)seed, mode.c_str(), quads.size(),
               (unsigned long long)quads_killed, (unsigned long long)requests, rate,
               (unsigned long long)quads_retired, (unsigned long long)picks_paired,
               (unsigned long long)races, (unsigned long long)cycle);
+  if (profile.fair)
+    std::printf(", %d windows, longest target wait %d beats (bound %d)", windows, longest_wait,
+                FAIR_BOUND);
+  std::printf("\n");
   return errors ? 1 : 0;
 }

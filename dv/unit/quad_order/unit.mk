@@ -59,7 +59,8 @@ QO_BINS := $(foreach b,$(BUILDS),$(QO_OUT)/$(b)/tb_quad_order)
 QO_FAULT_BINS := $(foreach f,$(QO_FAULTS),$(QO_OUT)/fault_$(f)/tb_quad_order)
 
 # Every seed runs a fast, a slow and a race environment, each build runs the
-# rate check, and each fault build must fail on at least one of the seeds.
+# rate and fairness checks, and each fault build must fail on at least one of
+# the seeds.
 test-quad-order: $(QO_BINS) $(QO_FAULT_BINS)
 	@fail=0; \
 	for bin in $(QO_BINS); do \
@@ -83,6 +84,12 @@ test-quad-order: $(QO_BINS) $(QO_FAULT_BINS)
 	    echo "PASS $$bin rate: $$(tail -1 $$log)"; \
 	  else \
 	    echo "FAIL $$bin rate (log $$log)"; tail -5 $$log; fail=1; \
+	  fi; \
+	  log=$$bin.fair.log; \
+	  if $$bin --seed=1 --fair $(QO_RUN) > $$log 2>&1; then \
+	    echo "PASS $$bin fair: $$(tail -1 $$log)"; \
+	  else \
+	    echo "FAIL $$bin fair (log $$log)"; tail -5 $$log; fail=1; \
 	  fi; \
 	done; \
 	for bin in $(QO_FAULT_BINS); do \
