@@ -362,5 +362,6 @@ falls to about 1.3 requests per clock in the same environment, because a tile
 waits for its buffer. The directed tests from the counterexamples are
 described but not written as such. The race mode aims at rules 4 to 6, and
 the fault builds show that the random runs reach the cases of rules 3 and 5.
-Reset in mid-traffic is not tested by the unit testbench, and the picker's
-fairness is checked only by the 20,000-clock progress limit.
+Reset in mid-traffic is not tested by the unit testbench. The picker's
+fairness is checked by the directed windows of the fairness mode, which cover
+one lane at a time with two ready quad banks.
