@@ -45,15 +45,22 @@ include dv/ref/ref.mk
 include dv/tb/tb.mk
 include dv/unit/quad_order/unit.mk
 include dv/unit/list_manager/unit.mk
+include dv/unit/ram/unit.mk
 include dv/mutants/mutants.mk
 
-test: test-ref test-list-manager test-quad-order test-top measure
+test: test-ref test-ram test-list-manager test-quad-order test-top measure
 
 # ----------------------------------------------------------------------------
 # Protocol models (outside CI)
 # ----------------------------------------------------------------------------
 
 -include dv/model/model.mk
+
+# ----------------------------------------------------------------------------
+# Synthesis (outside CI)
+# ----------------------------------------------------------------------------
+
+include syn/synth.mk
 
 clean:
 	rm -rf $(BUILD)

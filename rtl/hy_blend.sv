@@ -67,9 +67,15 @@ module hy_blend
   // ==========================================================================
 
   // A side read wins its banks against the pipeline entry only after it has
-  // waited once, then the pipeline is held for one clock. This keeps the
-  // blend ready a plain register and bounds the side read wait to two clocks.
+  // been refused SIDE_WAIT_MAX clocks in a row, then the pipeline is held for
+  // one clock. Holding the pipeline on every refusal slowed the drain of the
+  // tile ahead, so the wait is bounded instead of minimal. The blend ready
+  // stays a plain register.
+  localparam int SIDE_WAIT_MAX = 8;
+  localparam int SIDE_WAIT_W   = $clog2(SIDE_WAIT_MAX + 1);
+
   logic                                    force_side_r;
+  logic        [SIDE_WAIT_W-1:0]           side_wait_r;
   logic                                    blend_fire;
   logic        [LANES-1:0]                 lane_fire;
   logic        [      3:0]                 side_rd_banks;
@@ -122,8 +128,13 @@ module hy_blend
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       force_side_r <= 1'b0;
+      side_wait_r  <= '0;
+    end else if (i_col_rd_valid && !o_col_rd_ready) begin
+      force_side_r <= (side_wait_r == SIDE_WAIT_W'(SIDE_WAIT_MAX - 1));
+      side_wait_r  <= (side_wait_r == SIDE_WAIT_W'(SIDE_WAIT_MAX - 1)) ? '0 : side_wait_r + 1'b1;
     end else begin
-      force_side_r <= i_col_rd_valid && !o_col_rd_ready;
+      force_side_r <= 1'b0;
+      side_wait_r  <= '0;
     end
   end
 
@@ -442,10 +453,19 @@ module hy_blend
   assert property (p_rd_hold);
 
   // A side read refused once is taken in the next clock
+  // The forced clock always grants the held side read
   property p_rd_wait_bound;
-    @(posedge i_clk) disable iff (!i_rst_n) (i_col_rd_valid && !o_col_rd_ready) |=> o_col_rd_ready;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (i_col_rd_valid && force_side_r) |-> o_col_rd_ready;
   endproperty
   assert property (p_rd_wait_bound);
+
+  // A held side read is granted within SIDE_WAIT_MAX + 1 clocks
+  property p_rd_wait_max;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      not ((i_col_rd_valid && !o_col_rd_ready) [* SIDE_WAIT_MAX + 1]);
+  endproperty
+  assert property (p_rd_wait_max);
 
   // A group starts at a quad x that is a multiple of LANES
   property p_rd_group_aligned;
