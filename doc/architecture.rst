@@ -12,7 +12,7 @@ specified in the interface specification. This document describes how the
 units divide the work. The pipeline decomposition (the 2x2 quad as the work
 unit, early depth and stencil ahead of shading, a coarse per-block depth
 reject, tile passes with resolves) follows "A Single (Unified) Shader GPU
-Microarchitecture for Embedded Systems", sections 2 and 3.
+Microarchitecture for Embedded Systems", section 2.
 
 Block diagram
 =============

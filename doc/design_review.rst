@@ -150,8 +150,10 @@ following table.
        tile in the same buffer, before the claim resets them.
      - High
      - Coarse rejection is off for a tile until its buffer is claimed and
-       its bounds are reset (live flag and tile sequence number).
-     - review_dr17
+       its bounds are reset (live flag and tile sequence number). The tile
+       sequence number runs on across frames, because a number restarting
+       at each frame matched the previous frame's live bounds.
+     - review_dr17, two_frame_bounds
    * - DR-18
      - A depth-writing shader's triangle is coarse-rejected on its
        interpolated depth.
