@@ -222,6 +222,7 @@ module hy_tile_scheduler
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
     .i_heap_base  (i_desc.heap_base),
+    .i_heap_chunks(i_desc.heap_size[31:6]),
     .i_req_valid  (req_valid),
     .o_req_ready  (req_ready),
     .i_req_addr   (req_addr),

@@ -9,6 +9,7 @@ module hy_tile_scheduler_reads
   input  logic                 i_clk,
   input  logic                 i_rst_n,
   input  logic [AXI_AW-1:0]    i_heap_base,
+  input  logic [25:0]          i_heap_chunks,
 
   // Header and chunk reads
   input  logic                 i_req_valid,
@@ -85,11 +86,18 @@ module hy_tile_scheduler_reads
   assign meta_push    = o_item_ready;
   assign track_push   = (i_req_valid && o_req_ready) || rec_issue;
 
+  // An entry past the heap end can only be a stale one left by a dropped
+  // write. Its read goes to the heap base instead and the record is failed.
+  logic rec_outside;
+
+  assign rec_outside = ({1'b0, i_item.rec_off} >= {6'b0, i_heap_chunks, 1'b0});
+
   always_comb begin
     track_tag      = i_req_tag;
     if (!i_req_valid) begin
       track_tag      = '0;
       track_tag.kind = READ_RECORD;
+      track_tag.list = rec_outside;
     end
   end
 
@@ -108,7 +116,7 @@ module hy_tile_scheduler_reads
       ar_r.addr <= i_req_addr;
       ar_r.len  <= i_req_len;
     end else if (rec_issue) begin
-      ar_r.addr <= i_heap_base + AXI_AW'({i_item.rec_off, 5'b00000});
+      ar_r.addr <= rec_outside ? i_heap_base : i_heap_base + AXI_AW'({i_item.rec_off, 5'b00000});
       ar_r.len  <= 8'(REC_BEATS - 1);
     end
   end
@@ -190,7 +198,7 @@ module hy_tile_scheduler_reads
   logic [1:0]           rec_out_count;
 
   assign rec_wr  = ret_record && i_r.last;
-  assign rec_err = beat_err || rec_err_r;
+  assign rec_err = beat_err || rec_err_r || track_head.list;
 
   if (REC_BEATS == 1) begin : g_rec_one
     assign rec_data = REC_W'(i_r.data);

@@ -119,10 +119,10 @@ array, see the known issues.
 
 ## Known issues
 
-Every item below is a missed target, a failing test, a feature not yet
-built or a weakness found during development. Failing tests stay in the suite
-in `dv/tests/cases/known_large.list` and `known_small.list`, which `make test`
-runs and reports without failing.
+Every item below is a missed target, a feature not yet built or a weakness
+found during development. A failing test stays in the suite in
+`dv/tests/cases/known_large.list` or `known_small.list`, which `make test`
+runs and reports without failing. Both lists are empty at present.
 
 1. The shader-interface rate misses its target in both builds (1.675 and
    0.837). A tile buffer is held for about 260 clocks (large) and 190 (small)
@@ -137,31 +137,29 @@ runs and reports without failing.
    rules give the same count, so the rule (tile rectangle test, sample test
    only inside a 2x2-pixel window) is too loose for 16x16 tiles.
 4. The binner's own rate is not measured by a committed test.
-5. `axi_errors` seed 1 fails in the small build. After link and record writes
-   are dropped by SLVERR, stale list entries point outside the heap, and the
-   scheduler issues record reads there. Entries must be checked against the
-   heap size before the record read.
-6. The `counters` test compares 7 of the 18 counters with the model. The
+5. The `counters` test compares 7 of the 18 counters with the model. The
    other 11 are covered by assertions only.
-7. `make synth` stops on arrays over 4,096 bits outside the RAM wrappers:
+6. `make synth` stops on arrays over 4,096 bits outside the RAM wrappers:
    three `hy_fifo` instances (the reload buffer, the color landing FIFO and
    the early depth output queue) and the stage carry array of `hy_setup`,
    among others. `hy_raster` misses 425 MHz before placement by 29 ps on the
    path from the coarse bounds to `o_setup_ready`. `make pnr` has not been
    run.
-8. Mutants: the 30-row table is drawn, and the five rows of the list manager
+7. Mutants: the 30-row table is drawn, and the five rows of the list manager
    and the quad ordering unit run in `make mutants` (all killed). The 24 rows
    covered by the top-level tests have not been run, because each needs two
    full-design builds. One row (M28) lost its line to a fix.
-9. The directed tests derived from the Murphi counterexamples are described in
+8. The directed tests derived from the Murphi counterexamples are described in
    the quad ordering document and not yet written. The coverage and formal
    targets do not exist yet.
-10. Header refills read a whole bus beat, and a neighboring header in that
+9. Header refills read a whole bus beat, and a neighboring header in that
     beat can have a write outstanding. The specification allows this (only
     used bytes are protected), so the testbench exempts list-manager reads
     from its byte-overlap check and relies on the decoded lists instead.
-11. LIST_CHAIN is also set for a header whose fields are inconsistent, and a
-    failed record read drops the rest of its tile's records.
-12. `hy_binner_setup.sv` (977 lines) and `hy_resolve_writeback.sv` (815) are
+10. LIST_CHAIN is also set for a header whose fields are inconsistent, and a
+    failed record read drops the rest of its tile's records. A list entry
+    past the heap end (a stale entry after a dropped write) is read as a
+    failed record.
+11. `hy_binner_setup.sv` (977 lines) and `hy_resolve_writeback.sv` (815) are
     past the 600-line split guideline, and not every file has been run through
     Verible.
