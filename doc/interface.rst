@@ -295,7 +295,10 @@ headers hold stale data and are not read.
 
 A list is followed from the head chunk through the links. A link that does
 not point above the current chunk, or points above the tail, ends the list
-and sets ERR_STATUS.LIST_CHAIN.
+and sets ERR_STATUS.LIST_CHAIN. A header whose fill count is zero, whose head
+lies above its tail or whose tail lies past the heap end is treated the same
+way. An entry that points past the heap end is treated as a failed record
+read. Neither can occur unless a write of the list was dropped.
 
 Color surface
 -------------
