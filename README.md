@@ -145,10 +145,11 @@ runs and reports without failing. Both lists are empty at present.
    among others. `hy_raster` misses 425 MHz before placement by 29 ps on the
    path from the coarse bounds to `o_setup_ready`. `make pnr` has not been
    run.
-7. Mutants: the 30-row table is drawn, and the five rows of the list manager
-   and the quad ordering unit run in `make mutants` (all killed). The 24 rows
-   covered by the top-level tests have not been run, because each needs two
-   full-design builds. One row (M28) lost its line to a fix.
+7. Mutants: 30 rows were drawn, and the five rows of the list manager and
+   the quad ordering unit run in `make mutants` (all killed). One row left the
+   table because a fix removed its line, so a later draw must add one. The 24
+   rows covered by the top-level tests have not been run, because each needs
+   two full-design builds.
 8. The directed tests derived from the Murphi counterexamples are described in
    the quad ordering document and not yet written. The coverage and formal
    targets do not exist yet.
