@@ -85,7 +85,9 @@ make lint test elab mutants
 | `model`      | Murphi models of the quad ordering protocol (outside CI)            |
 | `synth`      | ASAP7 synthesis and pre-placement timing of both builds             |
 
-File lists are `rtl/hy_large.f` and `rtl/hy_small.f`.
+File lists are `rtl/hy_large.f` and `rtl/hy_small.f`. On an 8-core machine
+`make lint test elab mutants` takes about 20 minutes, as measured by
+`.ci/run` on a clean clone.
 
 ## Measured results
 
