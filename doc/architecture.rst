@@ -86,6 +86,12 @@ one clock land in different banks of the list manager. A triangle that
 touches at most two tiles has a tile bounding box of at most 2x2 and takes
 one clock.
 
+A triangle whose bounding box meets at most two tile columns and rows is also
+tested at the 64 samples of a 4x4-pixel window placed across the tile
+boundary it crosses. Setup evaluates the window once per triangle beside the
+edge products, so a tile that the triangle only grazes at a corner or along
+a boundary is dropped without costing the walk a clock.
+
 The list manager reserves heap space in order at the input of its entry queue
 and refuses an entry whose reservation would pass the heap limit. Tile state
 (head, tail, fill count and a one-beat write-combining buffer with a valid bit
