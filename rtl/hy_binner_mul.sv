@@ -10,6 +10,7 @@ module hy_binner_mul #(
     localparam int P_W  = A_W + B_W
 ) (
     input  logic                  i_clk,
+    input  logic                  i_rst_n,
     input  logic                  i_en,
     input  logic signed [A_W-1:0] i_a,
     input  logic signed [B_W-1:0] i_b,
@@ -46,5 +47,32 @@ module hy_binner_mul #(
       o_p <= (P_W'(part_hi_r) <<< LO_W) + P_W'(part_lo_r);
     end
   end
+
+`ifndef SYNTHESIS
+  // The split product matches the full one once two operands have passed
+  logic signed [P_W-1:0] full1_r;
+  logic signed [P_W-1:0] full2_r;
+  logic        [    1:0] primed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      primed_r <= '0;
+    end else if (i_en && primed_r != 2'd2) begin
+      primed_r <= primed_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      full1_r <= P_W'(i_a) * P_W'(i_b);
+      full2_r <= full1_r;
+    end
+  end
+
+  property p_product;
+    @(posedge i_clk) disable iff (!i_rst_n) (primed_r == 2'd2) |-> (o_p == full2_r);
+  endproperty
+  assert property (p_product);
+`endif
 
 endmodule

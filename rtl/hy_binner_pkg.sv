@@ -13,7 +13,11 @@ package hy_binner_pkg;
   localparam int CRD_W = 21;
   localparam int DIFF_W = 22;
   localparam int POS_W = 10;
-  localparam int SMALL_W = 24;
+  localparam int PIX_W = CRD_W - 8;
+
+  typedef logic [CRD_W-1:0] hy_bin_crd_t;
+  typedef logic signed [DIFF_W-1:0] hy_bin_diff_t;
+  typedef logic signed [EDGE_W-1:0] hy_bin_value_t;
 
   // ==========================================================================
   // Walk descriptor, one per surviving triangle
@@ -42,8 +46,7 @@ package hy_binner_pkg;
     logic [POS_W-1:0]   r1;
     logic [POS_W-1:0]   clast;
     logic [POS_W-1:0]   rlast;
-    logic               small_tri;
-    logic [3:0]         small_mask;
+    logic [3:0]         window_mask;
     hy_bin_edge_t [2:0] edges;
   } hy_bin_desc_t;
 

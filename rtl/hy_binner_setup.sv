@@ -33,15 +33,11 @@ module hy_binner_setup
   localparam int STAGES = 10;
   localparam int WIDE_W = 24;
 
-  typedef logic signed [DIFF_W-1:0] diff_t;
-  typedef logic signed [EDGE_W-1:0] edge_t;
-  typedef logic signed [SMALL_W-1:0] small_t;
-  typedef logic [CRD_W-1:0] crd_t;
+  typedef hy_bin_diff_t diff_t;
+  typedef hy_bin_value_t edge_t;
+  typedef hy_bin_crd_t crd_t;
   typedef logic [POS_W-1:0] pos_t;
   typedef logic signed [WIDE_W-1:0] wide_t;
-
-  // Samples are indexed {i, j, k}: pixel column, pixel row, sample
-  typedef logic [1:0][1:0][SAMPLES-1:0] sample_bits_t;
 
   logic [STAGES:1] valid_r;
   logic            advance;
@@ -152,24 +148,19 @@ module hy_binner_setup
     end
   end
 
-  pos_t              c0_2;
-  pos_t              c1_2;
-  pos_t              r0_2;
-  pos_t              r1_2;
-  logic              group2;
-  crd_t              ox2;
-  crd_t              oy2;
-  crd_t  [ 2:0]      rx2;
-  crd_t  [ 2:0]      ry2;
-  logic              small2;
-  logic  [12:0]      spx0_2;
-  logic  [12:0]      spy0_2;
-  logic  [ 2:0][9:0] sxr2;
-  logic  [ 2:0][9:0] syr2;
-  wide_t [ 3:0]      xlo2;
-  wide_t [ 3:0]      xhi2;
-  wide_t [ 3:0]      ylo2;
-  wide_t [ 3:0]      yhi2;
+  pos_t        c0_2;
+  pos_t        c1_2;
+  pos_t        r0_2;
+  pos_t        r1_2;
+  logic        group2;
+  crd_t        ox2;
+  crd_t        oy2;
+  crd_t  [2:0] rx2;
+  crd_t  [2:0] ry2;
+  wide_t [3:0] xlo2;
+  wide_t [3:0] xhi2;
+  wide_t [3:0] ylo2;
+  wide_t [3:0] yhi2;
 
   always_comb begin
     pos_t c1_raw;
@@ -177,8 +168,6 @@ module hy_binner_setup
     pos_t width;
     pos_t height;
     logic [7:0] area;
-    crd_t sx_org;
-    crd_t sy_org;
 
     c0_2 = POS_W'(bx0_2_r >> TILE_SH);
     r0_2 = POS_W'(by0_2_r >> TILE_SH);
@@ -201,17 +190,6 @@ module hy_binner_setup
       ry2[k] = ys2_r[k] - oy2;
     end
 
-    // Small triangles: box within one 2x2-pixel window
-    spx0_2 = bx0_2_r[CRD_W-1:8];
-    spy0_2 = by0_2_r[CRD_W-1:8];
-    small2 = (bx1_2_r[CRD_W-1:8] - spx0_2 <= 13'd1) && (by1_2_r[CRD_W-1:8] - spy0_2 <= 13'd1);
-    sx_org = {spx0_2, 8'd0};
-    sy_org = {spy0_2, 8'd0};
-    for (int k = 0; k < 3; k++) begin
-      sxr2[k] = 10'(xs2_r[k] - sx_org);
-      syr2[k] = 10'(ys2_r[k] - sy_org);
-    end
-
     // Sample box, with the ceiling folded into the lower bound
     for (int k = 0; k < SAMPLES; k++) begin
       xlo2[k] = $signed(WIDE_W'(bx0_2_r)) - $signed(WIDE_W'(16 * SAMPLE_X[k])) + WIDE_W'(255);
@@ -225,31 +203,26 @@ module hy_binner_setup
   // Stage 3: level ranges, overlap flags, multiplier inputs
   // ==========================================================================
 
-  hy_record_t             rec3_r;
-  logic                   malformed3_r;
-  logic       [ 1:0]      cull3_r;
-  diff_t      [ 2:0]      dx3_r;
-  diff_t      [ 2:0]      dy3_r;
-  crd_t       [ 2:0]      rx3_r;
-  crd_t       [ 2:0]      ry3_r;
-  crd_t                   bx0_3_r;
-  crd_t                   bx1_3_r;
-  crd_t                   by0_3_r;
-  crd_t                   by1_3_r;
-  pos_t                   c0_3_r;
-  pos_t                   c1_3_r;
-  pos_t                   r0_3_r;
-  pos_t                   r1_3_r;
-  logic                   group3_r;
-  logic                   small3_r;
-  logic       [12:0]      spx0_3_r;
-  logic       [12:0]      spy0_3_r;
-  logic       [ 2:0][9:0] sxr3_r;
-  logic       [ 2:0][9:0] syr3_r;
-  wide_t      [ 3:0]      xlo3_r;
-  wide_t      [ 3:0]      xhi3_r;
-  wide_t      [ 3:0]      ylo3_r;
-  wide_t      [ 3:0]      yhi3_r;
+  hy_record_t       rec3_r;
+  logic             malformed3_r;
+  logic       [1:0] cull3_r;
+  diff_t      [2:0] dx3_r;
+  diff_t      [2:0] dy3_r;
+  crd_t       [2:0] rx3_r;
+  crd_t       [2:0] ry3_r;
+  crd_t             bx0_3_r;
+  crd_t             bx1_3_r;
+  crd_t             by0_3_r;
+  crd_t             by1_3_r;
+  pos_t             c0_3_r;
+  pos_t             c1_3_r;
+  pos_t             r0_3_r;
+  pos_t             r1_3_r;
+  logic             group3_r;
+  wide_t      [3:0] xlo3_r;
+  wide_t      [3:0] xhi3_r;
+  wide_t      [3:0] ylo3_r;
+  wide_t      [3:0] yhi3_r;
 
   always_ff @(posedge i_clk) begin
     if (advance) begin
@@ -269,11 +242,6 @@ module hy_binner_setup
       r0_3_r       <= r0_2;
       r1_3_r       <= r1_2;
       group3_r     <= group2;
-      small3_r     <= small2;
-      spx0_3_r     <= spx0_2;
-      spy0_3_r     <= spy0_2;
-      sxr3_r       <= sxr2;
-      syr3_r       <= syr2;
       xlo3_r       <= xlo2;
       xhi3_r       <= xhi2;
       ylo3_r       <= ylo2;
@@ -295,8 +263,6 @@ module hy_binner_setup
   logic last_row_ok3;
   logic none3;
   logic sbox_ok3;
-  small_t [2:0] e0s3;
-  small_t [2:0][SAMPLES-1:0] q3;
 
   // Rectangle spanned by the outermost samples of one tile or group column
   function automatic logic [WIDE_W-1:0] rect_hi(pos_t c, pos_t last, logic grp,
@@ -354,16 +320,6 @@ module hy_binner_setup
       y_ok = !yhi3_r[k][WIDE_W-1] && (py_lo <= py_hi) && (py_lo < 14'(i_desc.height));
       sbox_ok3 = sbox_ok3 || (x_ok && y_ok);
     end
-
-    // Small-triangle edge values at the pixel window origin
-    for (int e = 0; e < 3; e++) begin
-      e0s3[e] = SMALL_W'($signed(dy3_r[e][10:0]) * $signed({1'b0, sxr3_r[e]})) -
-          SMALL_W'($signed(dx3_r[e][10:0]) * $signed({1'b0, syr3_r[e]}));
-      for (int k = 0; k < SAMPLES; k++) begin
-        q3[e][k] = SMALL_W'($signed(dx3_r[e][10:0]) * $signed({1'b0, 8'(16 * SAMPLE_Y[k])})) -
-            SMALL_W'($signed(dy3_r[e][10:0]) * $signed({1'b0, 8'(16 * SAMPLE_X[k])}));
-      end
-    end
   end
 
   // --------------------------------------------------------------------------
@@ -381,68 +337,67 @@ module hy_binner_setup
 
   // A = dx2*dy0 - dx0*dy2 with the stream's vertex order
   hy_binner_mul u_area_mul0 (
-      .i_clk(i_clk),
-      .i_en (advance),
-      .i_a  (dx3_r[2]),
-      .i_b  (dy3_r[0]),
-      .o_p  (area_p0_5)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (advance),
+      .i_a    (dx3_r[2]),
+      .i_b    (dy3_r[0]),
+      .o_p    (area_p0_5)
   );
 
   hy_binner_mul u_area_mul1 (
-      .i_clk(i_clk),
-      .i_en (advance),
-      .i_a  (dx3_r[0]),
-      .i_b  (dy3_r[2]),
-      .o_p  (area_p1_5)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (advance),
+      .i_a    (dx3_r[0]),
+      .i_b    (dy3_r[2]),
+      .o_p    (area_p1_5)
   );
 
   // Edge e at the origin is dy*(xa - ox) - dx*(ya - oy)
   for (genvar e = 0; e < 3; e++) begin : g_base
     hy_binner_mul u_base_mul0 (
-        .i_clk(i_clk),
-        .i_en (advance),
-        .i_a  (dy3_r[e]),
-        .i_b  ($signed({1'b0, rx3_r[e]})),
-        .o_p  (base_p0_5[e])
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (advance),
+        .i_a    (dy3_r[e]),
+        .i_b    ($signed({1'b0, rx3_r[e]})),
+        .o_p    (base_p0_5[e])
     );
 
     hy_binner_mul u_base_mul1 (
-        .i_clk(i_clk),
-        .i_en (advance),
-        .i_a  (dx3_r[e]),
-        .i_b  ($signed({1'b0, ry3_r[e]})),
-        .o_p  (base_p1_5[e])
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (advance),
+        .i_a    (dx3_r[e]),
+        .i_b    ($signed({1'b0, ry3_r[e]})),
+        .o_p    (base_p1_5[e])
     );
   end
 
   // ==========================================================================
-  // Stage 4: small-triangle samples, constant products
+  // Stage 4: constant products
   // ==========================================================================
 
-  hy_record_t                     rec4_r;
-  logic                           malformed4_r;
-  logic       [ 1:0]              cull4_r;
-  diff_t      [ 2:0]              dx4_r;
-  diff_t      [ 2:0]              dy4_r;
-  logic                           group4_r;
-  logic                           small4_r;
-  pos_t                           lc0_4_r;
-  pos_t                           lc1_4_r;
-  pos_t                           lr0_4_r;
-  pos_t                           lr1_4_r;
-  pos_t                           clast_4_r;
-  pos_t                           rlast_4_r;
-  logic       [ 2:0]              cofs4_r;
-  logic       [ 2:0]              rofs4_r;
-  logic                           none4_r;
-  logic       [ 1:0]              shift4_r;
-  logic       [ 7:0]              kx4_r;
-  logic       [ 7:0]              ky4_r;
-  logic                           sbox_ok4_r;
-  logic       [12:0]              spx0_4_r;
-  logic       [12:0]              spy0_4_r;
-  small_t     [ 2:0]              e0s4_r;
-  small_t     [ 2:0][SAMPLES-1:0] q4_r;
+  hy_record_t       rec4_r;
+  logic             malformed4_r;
+  logic       [1:0] cull4_r;
+  diff_t      [2:0] dx4_r;
+  diff_t      [2:0] dy4_r;
+  logic             group4_r;
+  pos_t             lc0_4_r;
+  pos_t             lc1_4_r;
+  pos_t             lr0_4_r;
+  pos_t             lr1_4_r;
+  pos_t             clast_4_r;
+  pos_t             rlast_4_r;
+  logic       [2:0] cofs4_r;
+  logic       [2:0] rofs4_r;
+  logic             none4_r;
+  logic       [1:0] shift4_r;
+  logic       [7:0] kx4_r;
+  logic       [7:0] ky4_r;
+  logic             sbox_ok4_r;
 
   always_ff @(posedge i_clk) begin
     if (advance) begin
@@ -452,7 +407,6 @@ module hy_binner_setup
       dx4_r        <= dx3_r;
       dy4_r        <= dy3_r;
       group4_r     <= group3_r;
-      small4_r     <= small3_r;
       lc0_4_r      <= lc0_3 + POS_W'(!first_col_ok3);
       lc1_4_r      <= lc1_3 - POS_W'(!last_col_ok3);
       lr0_4_r      <= lr0_3 + POS_W'(!first_row_ok3);
@@ -466,82 +420,48 @@ module hy_binner_setup
       kx4_r        <= kx3;
       ky4_r        <= ky3;
       sbox_ok4_r   <= sbox_ok3;
-      spx0_4_r     <= spx0_3_r;
-      spy0_4_r     <= spy0_3_r;
-      e0s4_r       <= e0s3;
-      q4_r         <= q3;
     end
   end
 
-  sample_bits_t [2:0] sneg4;
-  sample_bits_t [2:0] szero4;
-  edge_t        [2:0] dy48_4;
-  edge_t        [2:0] dx48_4;
-  edge_t        [2:0] dykx4;
-  edge_t        [2:0] dxky4;
-  logic         [1:0] col_in_rt4;
-  logic         [1:0] row_in_rt4;
-  logic               col_split4;
-  logic               row_split4;
+  edge_t [2:0] dy48_4;
+  edge_t [2:0] dx48_4;
+  edge_t [2:0] dykx4;
+  edge_t [2:0] dxky4;
 
   always_comb begin
-    small_t value;
     for (int e = 0; e < 3; e++) begin
-      for (int i = 0; i < 2; i++) begin
-        for (int j = 0; j < 2; j++) begin
-          for (int k = 0; k < SAMPLES; k++) begin
-            value = e0s4_r[e] + q4_r[e][k] + (j[0] ? (SMALL_W'($signed(dx4_r[e][10:0])) <<< 8) : '0)
-                - (i[0] ? (SMALL_W'($signed(dy4_r[e][10:0])) <<< 8) : '0);
-            sneg4[e][i][j][k] = value[SMALL_W-1];
-            szero4[e][i][j][k] = (value == '0);
-          end
-        end
-      end
       dy48_4[e] = EDGE_W'(dy4_r[e]) * EDGE_W'(48);
       dx48_4[e] = EDGE_W'(dx4_r[e]) * EDGE_W'(48);
       dykx4[e]  = EDGE_W'(dy4_r[e]) * $signed({1'b0, kx4_r});
       dxky4[e]  = EDGE_W'(dx4_r[e]) * $signed({1'b0, ky4_r});
     end
-
-    // Pixel window covered the target, and which pixel starts a new tile
-    col_in_rt4 = {(14'(spx0_4_r) + 14'd1) < 14'(i_desc.width), 14'(spx0_4_r) < 14'(i_desc.width)};
-    row_in_rt4 = {(14'(spy0_4_r) + 14'd1) < 14'(i_desc.height), 14'(spy0_4_r) < 14'(i_desc.height)};
-    col_split4 = (spx0_4_r[TL-1:0] == {TL{1'b1}});
-    row_split4 = (spy0_4_r[TL-1:0] == {TL{1'b1}});
   end
 
   // ==========================================================================
   // Stage 5: products complete, edge and area differences
   // ==========================================================================
 
-  hy_record_t         rec5_r;
-  logic               malformed5_r;
-  logic         [1:0] cull5_r;
-  diff_t        [2:0] dx5_r;
-  diff_t        [2:0] dy5_r;
-  logic               group5_r;
-  logic               small5_r;
-  pos_t               lc0_5_r;
-  pos_t               lc1_5_r;
-  pos_t               lr0_5_r;
-  pos_t               lr1_5_r;
-  pos_t               clast_5_r;
-  pos_t               rlast_5_r;
-  logic         [2:0] cofs5_r;
-  logic         [2:0] rofs5_r;
-  logic               none5_r;
-  logic         [1:0] shift5_r;
-  logic               sbox_ok5_r;
-  sample_bits_t [2:0] sneg5_r;
-  sample_bits_t [2:0] szero5_r;
-  edge_t        [2:0] dy48_5_r;
-  edge_t        [2:0] dx48_5_r;
-  edge_t        [2:0] dykx5_r;
-  edge_t        [2:0] dxky5_r;
-  logic         [1:0] col_in_rt5_r;
-  logic         [1:0] row_in_rt5_r;
-  logic               col_split5_r;
-  logic               row_split5_r;
+  hy_record_t       rec5_r;
+  logic             malformed5_r;
+  logic       [1:0] cull5_r;
+  diff_t      [2:0] dx5_r;
+  diff_t      [2:0] dy5_r;
+  logic             group5_r;
+  pos_t             lc0_5_r;
+  pos_t             lc1_5_r;
+  pos_t             lr0_5_r;
+  pos_t             lr1_5_r;
+  pos_t             clast_5_r;
+  pos_t             rlast_5_r;
+  logic       [2:0] cofs5_r;
+  logic       [2:0] rofs5_r;
+  logic             none5_r;
+  logic       [1:0] shift5_r;
+  logic             sbox_ok5_r;
+  edge_t      [2:0] dy48_5_r;
+  edge_t      [2:0] dx48_5_r;
+  edge_t      [2:0] dykx5_r;
+  edge_t      [2:0] dxky5_r;
 
   always_ff @(posedge i_clk) begin
     if (advance) begin
@@ -551,7 +471,6 @@ module hy_binner_setup
       dx5_r        <= dx4_r;
       dy5_r        <= dy4_r;
       group5_r     <= group4_r;
-      small5_r     <= small4_r;
       lc0_5_r      <= lc0_4_r;
       lc1_5_r      <= lc1_4_r;
       lr0_5_r      <= lr0_4_r;
@@ -563,16 +482,10 @@ module hy_binner_setup
       shift5_r     <= shift4_r;
       rofs5_r      <= rofs4_r;
       sbox_ok5_r   <= sbox_ok4_r;
-      sneg5_r      <= sneg4;
-      szero5_r     <= szero4;
       dy48_5_r     <= dy48_4;
       dx48_5_r     <= dx48_4;
       dykx5_r      <= dykx4;
       dxky5_r      <= dxky4;
-      col_in_rt5_r <= col_in_rt4;
-      row_in_rt5_r <= row_in_rt4;
-      col_split5_r <= col_split4;
-      row_split5_r <= row_split4;
     end
   end
 
@@ -590,36 +503,29 @@ module hy_binner_setup
   // Stage 6: culling and vertex swap
   // ==========================================================================
 
-  hy_record_t         rec6_r;
-  logic               malformed6_r;
-  logic         [1:0] cull6_r;
-  diff_t        [2:0] dx6_r;
-  diff_t        [2:0] dy6_r;
-  logic               group6_r;
-  logic               small6_r;
-  pos_t               lc0_6_r;
-  pos_t               lc1_6_r;
-  pos_t               lr0_6_r;
-  pos_t               lr1_6_r;
-  pos_t               clast_6_r;
-  pos_t               rlast_6_r;
-  logic         [2:0] cofs6_r;
-  logic         [2:0] rofs6_r;
-  logic               none6_r;
-  logic         [1:0] shift6_r;
-  logic               sbox_ok6_r;
-  sample_bits_t [2:0] sneg6_r;
-  sample_bits_t [2:0] szero6_r;
-  edge_t        [2:0] dy48_6_r;
-  edge_t        [2:0] dx48_6_r;
-  edge_t        [2:0] dykx6_r;
-  edge_t        [2:0] dxky6_r;
-  logic         [1:0] col_in_rt6_r;
-  logic         [1:0] row_in_rt6_r;
-  logic               col_split6_r;
-  logic               row_split6_r;
-  edge_t              area6_r;
-  edge_t        [2:0] base6_r;
+  hy_record_t       rec6_r;
+  logic             malformed6_r;
+  logic       [1:0] cull6_r;
+  diff_t      [2:0] dx6_r;
+  diff_t      [2:0] dy6_r;
+  logic             group6_r;
+  pos_t             lc0_6_r;
+  pos_t             lc1_6_r;
+  pos_t             lr0_6_r;
+  pos_t             lr1_6_r;
+  pos_t             clast_6_r;
+  pos_t             rlast_6_r;
+  logic       [2:0] cofs6_r;
+  logic       [2:0] rofs6_r;
+  logic             none6_r;
+  logic       [1:0] shift6_r;
+  logic             sbox_ok6_r;
+  edge_t      [2:0] dy48_6_r;
+  edge_t      [2:0] dx48_6_r;
+  edge_t      [2:0] dykx6_r;
+  edge_t      [2:0] dxky6_r;
+  edge_t            area6_r;
+  edge_t      [2:0] base6_r;
 
   always_ff @(posedge i_clk) begin
     if (advance) begin
@@ -629,7 +535,6 @@ module hy_binner_setup
       dx6_r        <= dx5_r;
       dy6_r        <= dy5_r;
       group6_r     <= group5_r;
-      small6_r     <= small5_r;
       lc0_6_r      <= lc0_5_r;
       lc1_6_r      <= lc1_5_r;
       lr0_6_r      <= lr0_5_r;
@@ -641,16 +546,10 @@ module hy_binner_setup
       shift6_r     <= shift5_r;
       rofs6_r      <= rofs5_r;
       sbox_ok6_r   <= sbox_ok5_r;
-      sneg6_r      <= sneg5_r;
-      szero6_r     <= szero5_r;
       dy48_6_r     <= dy48_5_r;
       dx48_6_r     <= dx48_5_r;
       dykx6_r      <= dykx5_r;
       dxky6_r      <= dxky5_r;
-      col_in_rt6_r <= col_in_rt5_r;
-      row_in_rt6_r <= row_in_rt5_r;
-      col_split6_r <= col_split5_r;
-      row_split6_r <= row_split5_r;
       area6_r      <= area5;
       base6_r      <= base5;
     end
@@ -665,14 +564,10 @@ module hy_binner_setup
   edge_t [2:0] sdykx6;
   edge_t [2:0] sdxky6;
   logic  [2:0] bias6;
-  logic  [3:0] small_mask6;
 
   always_comb begin
     logic zero_area;
     logic face_cull;
-    logic covered;
-    logic [1:0] tile_i;
-    logic [1:0] tile_j;
 
     // Negative area winds counter-clockwise, which is front-facing
     swap6     = area6_r[EDGE_W-1];
@@ -692,272 +587,68 @@ module hy_binner_setup
       sdxky6[e]  = swap6 ? -dxky6_r[e] : dxky6_r[e];
       bias6[e]   = !((sdy6[e] == '0 && sdx6[e] > 0) || sdy6[e] < 0);
     end
-
-    // Small triangles: sample hits folded onto the 2x2 candidate tiles,
-    // counted from the first column and row that is kept
-    small_mask6 = '0;
-    for (int i = 0; i < 2; i++) begin
-      for (int j = 0; j < 2; j++) begin
-        tile_i = {1'b0, i[0] && col_split6_r} - {1'b0, shift6_r[0]};
-        tile_j = {1'b0, j[0] && row_split6_r} - {1'b0, shift6_r[1]};
-        for (int k = 0; k < SAMPLES; k++) begin
-          covered = col_in_rt6_r[i] && row_in_rt6_r[j];
-          for (int e = 0; e < 3; e++) begin
-            if (swap6) begin
-              covered = covered && (sneg6_r[e][i][j][k] || (szero6_r[e][i][j][k] && !bias6[e]));
-            end else begin
-              covered = covered && !sneg6_r[e][i][j][k] && !(szero6_r[e][i][j][k] && bias6[e]);
-            end
-          end
-          if (covered && !tile_i[1] && !tile_j[1]) begin
-            small_mask6[{tile_j[0], tile_i[0]}] = 1'b1;
-          end
-        end
-      end
-    end
   end
 
   // Drop events
   assign o_malformed = advance && valid_r[6] && malformed6_r;
   assign o_culled    = advance && valid_r[6] && !malformed6_r && cull6;
 
-  // ==========================================================================
-  // Stage 7: steps and corner offsets
-  // ==========================================================================
+  // --------------------------------------------------------------------------
+  // Sample window, stages 2 to 7
+  // --------------------------------------------------------------------------
 
-  hy_record_t       rec7_r;
-  logic             group7_r;
-  logic             small7_r;
-  logic       [3:0] small_mask7_r;
-  pos_t             lc0_7_r;
-  pos_t             lc1_7_r;
-  pos_t             lr0_7_r;
-  pos_t             lr1_7_r;
-  pos_t             clast_7_r;
-  pos_t             rlast_7_r;
-  logic       [2:0] cofs7_r;
-  logic       [2:0] rofs7_r;
-  diff_t      [2:0] sdx7_r;
-  diff_t      [2:0] sdy7_r;
-  edge_t      [2:0] sbase7_r;
-  edge_t      [2:0] sdy48_7_r;
-  edge_t      [2:0] sdx48_7_r;
-  edge_t      [2:0] sdykx7_r;
-  edge_t      [2:0] sdxky7_r;
-  logic       [2:0] bias7_r;
+  logic [3:0] window_pass7;
 
-  always_ff @(posedge i_clk) begin
-    if (advance) begin
-      rec7_r        <= rec6_r;
-      group7_r      <= group6_r;
-      small7_r      <= small6_r;
-      small_mask7_r <= small_mask6;
-      lc0_7_r       <= lc0_6_r;
-      lc1_7_r       <= lc1_6_r;
-      lr0_7_r       <= lr0_6_r;
-      lr1_7_r       <= lr1_6_r;
-      clast_7_r     <= clast_6_r;
-      rlast_7_r     <= rlast_6_r;
-      cofs7_r       <= cofs6_r;
-      rofs7_r       <= rofs6_r;
-      sdx7_r        <= sdx6;
-      sdy7_r        <= sdy6;
-      sbase7_r      <= sbase6;
-      sdy48_7_r     <= sdy48_6;
-      sdx48_7_r     <= sdx48_6;
-      sdykx7_r      <= sdykx6;
-      sdxky7_r      <= sdxky6;
-      bias7_r       <= bias6;
-    end
-  end
-
-  edge_t [2:0] colstep7;
-  edge_t [2:0] rowstep7;
-  edge_t [2:0] coff7;
-  edge_t [2:0] roff7;
-  edge_t [2:0] cdx7;
-  edge_t [2:0] cdy7;
-
-  // The corner taken is X1 when the edge runs upward and Y1 when it runs
-  // right. Offsets are measured from the column or row origin.
-  always_comb begin
-    edge_t ndy;
-    edge_t dxw;
-    for (int e = 0; e < 3; e++) begin
-      ndy         = -EDGE_W'(sdy7_r[e]);
-      dxw         = EDGE_W'(sdx7_r[e]);
-      colstep7[e] = group7_r ? (ndy <<< GROUP_SH) : (ndy <<< TILE_SH);
-      rowstep7[e] = group7_r ? (dxw <<< GROUP_SH) : (dxw <<< TILE_SH);
-      coff7[e]    = sdy7_r[e] < 0 ? colstep7[e] + sdy48_7_r[e] : -sdy48_7_r[e];
-      roff7[e]    = sdx7_r[e] > 0 ? rowstep7[e] - sdx48_7_r[e] : sdx48_7_r[e];
-      cdx7[e]     = sdy7_r[e] < 0 ? (sdykx7_r[e] <<< 8) : '0;
-      cdy7[e]     = sdx7_r[e] > 0 ? -(sdxky7_r[e] <<< 8) : '0;
-    end
-  end
+  hy_binner_window u_window (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_en    (advance),
+      .i_valid (valid_r[2]),
+      .i_px0   (bx0_2_r[CRD_W-1:8]),
+      .i_px1   (bx1_2_r[CRD_W-1:8]),
+      .i_py0   (by0_2_r[CRD_W-1:8]),
+      .i_py1   (by1_2_r[CRD_W-1:8]),
+      .i_xs    (xs2_r),
+      .i_ys    (ys2_r),
+      .i_dx    (dx2_r),
+      .i_dy    (dy2_r),
+      .i_width (i_desc.width),
+      .i_height(i_desc.height),
+      .i_swap  (swap6),
+      .o_pass  (window_pass7)
+  );
 
   // ==========================================================================
-  // Stage 8: clipped offsets and biased base
+  // Stages 7 to 10: steps and descriptor
   // ==========================================================================
 
-  hy_record_t       rec8_r;
-  logic             group8_r;
-  logic             small8_r;
-  logic       [3:0] small_mask8_r;
-  pos_t             lc0_8_r;
-  pos_t             lc1_8_r;
-  pos_t             lr0_8_r;
-  pos_t             lr1_8_r;
-  pos_t             clast_8_r;
-  pos_t             rlast_8_r;
-  logic       [2:0] cofs8_r;
-  logic       [2:0] rofs8_r;
-  edge_t      [2:0] colstep8_r;
-  edge_t      [2:0] rowstep8_r;
-  edge_t      [2:0] coff8_r;
-  edge_t      [2:0] roff8_r;
-  edge_t      [2:0] cdx8_r;
-  edge_t      [2:0] cdy8_r;
-  edge_t      [2:0] sbase8_r;
-  logic       [2:0] bias8_r;
-
-  always_ff @(posedge i_clk) begin
-    if (advance) begin
-      rec8_r        <= rec7_r;
-      group8_r      <= group7_r;
-      small8_r      <= small7_r;
-      small_mask8_r <= small_mask7_r;
-      lc0_8_r       <= lc0_7_r;
-      lc1_8_r       <= lc1_7_r;
-      lr0_8_r       <= lr0_7_r;
-      lr1_8_r       <= lr1_7_r;
-      clast_8_r     <= clast_7_r;
-      rlast_8_r     <= rlast_7_r;
-      cofs8_r       <= cofs7_r;
-      rofs8_r       <= rofs7_r;
-      colstep8_r    <= colstep7;
-      rowstep8_r    <= rowstep7;
-      coff8_r       <= coff7;
-      roff8_r       <= roff7;
-      cdx8_r        <= cdx7;
-      cdy8_r        <= cdy7;
-      sbase8_r      <= sbase7_r;
-      bias8_r       <= bias7_r;
-    end
-  end
-
-  edge_t [2:0] coffc8;
-  edge_t [2:0] roffc8;
-  edge_t [2:0] sbb8;
-  edge_t [2:0] colstep3_8;
-  edge_t [2:0] rowstep3_8;
-
-  always_comb begin
-    for (int e = 0; e < 3; e++) begin
-      coffc8[e]     = coff8_r[e] + cdx8_r[e];
-      roffc8[e]     = roff8_r[e] + cdy8_r[e];
-      sbb8[e]       = sbase8_r[e] - EDGE_W'(bias8_r[e]);
-      colstep3_8[e] = colstep8_r[e] + (colstep8_r[e] <<< 1);
-      rowstep3_8[e] = rowstep8_r[e] + (rowstep8_r[e] <<< 1);
-    end
-  end
-
-  // ==========================================================================
-  // Stage 9: start values
-  // ==========================================================================
-
-  hy_record_t       rec9_r;
-  logic             group9_r;
-  logic             small9_r;
-  logic       [3:0] small_mask9_r;
-  pos_t             lc0_9_r;
-  pos_t             lc1_9_r;
-  pos_t             lr0_9_r;
-  pos_t             lr1_9_r;
-  pos_t             clast_9_r;
-  pos_t             rlast_9_r;
-  logic       [2:0] cofs9_r;
-  logic       [2:0] rofs9_r;
-  edge_t      [2:0] colstep9_r;
-  edge_t      [2:0] rowstep9_r;
-  edge_t      [2:0] colstep3_9_r;
-  edge_t      [2:0] rowstep3_9_r;
-  edge_t      [2:0] coff9_r;
-  edge_t      [2:0] coffc9_r;
-  edge_t      [2:0] roff9_r;
-  edge_t      [2:0] roffc9_r;
-  edge_t      [2:0] sbb9_r;
-
-  always_ff @(posedge i_clk) begin
-    if (advance) begin
-      rec9_r        <= rec8_r;
-      group9_r      <= group8_r;
-      small9_r      <= small8_r;
-      small_mask9_r <= small_mask8_r;
-      lc0_9_r       <= lc0_8_r;
-      lc1_9_r       <= lc1_8_r;
-      lr0_9_r       <= lr0_8_r;
-      lr1_9_r       <= lr1_8_r;
-      clast_9_r     <= clast_8_r;
-      rlast_9_r     <= rlast_8_r;
-      cofs9_r       <= cofs8_r;
-      rofs9_r       <= rofs8_r;
-      colstep9_r    <= colstep8_r;
-      rowstep9_r    <= rowstep8_r;
-      colstep3_9_r  <= colstep3_8;
-      rowstep3_9_r  <= rowstep3_8;
-      coff9_r       <= coff8_r;
-      coffc9_r      <= coffc8;
-      roff9_r       <= roff8_r;
-      roffc9_r      <= roffc8;
-      sbb9_r        <= sbb8;
-    end
-  end
-
-  function automatic edge_t step_times(edge_t step, edge_t step3, logic [2:0] n);
-    case (n)
-      3'd0:    return '0;
-      3'd1:    return step;
-      3'd2:    return step <<< 1;
-      3'd3:    return step3;
-      default: return step <<< 2;
-    endcase
-  endfunction
-
-  hy_bin_desc_t desc9;
-
-  always_comb begin
-    desc9.rec        = rec9_r;
-    desc9.group      = group9_r;
-    desc9.c0         = lc0_9_r;
-    desc9.c1         = lc1_9_r;
-    desc9.r0         = lr0_9_r;
-    desc9.r1         = lr1_9_r;
-    desc9.clast      = clast_9_r;
-    desc9.rlast      = rlast_9_r;
-    desc9.small_tri  = small9_r;
-    desc9.small_mask = small_mask9_r;
-    for (int e = 0; e < 3; e++) begin
-      desc9.edges[e].colstep  = colstep9_r[e];
-      desc9.edges[e].colstep3 = colstep3_9_r[e];
-      desc9.edges[e].rowstep  = rowstep9_r[e];
-      desc9.edges[e].coff     = coff9_r[e];
-      desc9.edges[e].coffc    = coffc9_r[e];
-      desc9.edges[e].ybase    = sbb9_r[e] + roff9_r[e];
-      desc9.edges[e].ybasec   = sbb9_r[e] + roffc9_r[e];
-      desc9.edges[e].colacc0  = step_times(colstep9_r[e], colstep3_9_r[e], cofs9_r);
-      desc9.edges[e].rowacc0  = step_times(rowstep9_r[e], rowstep3_9_r[e], rofs9_r);
-    end
-  end
-
-  // ==========================================================================
-  // Stage 10: descriptor
-  // ==========================================================================
-
-  always_ff @(posedge i_clk) begin
-    if (advance) begin
-      o_desc <= desc9;
-    end
-  end
+  hy_binner_desc u_desc (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (advance),
+      .i_rec  (rec6_r),
+      .i_group(group6_r),
+      .i_c0   (lc0_6_r),
+      .i_c1   (lc1_6_r),
+      .i_r0   (lr0_6_r),
+      .i_r1   (lr1_6_r),
+      .i_clast(clast_6_r),
+      .i_rlast(rlast_6_r),
+      .i_cofs (cofs6_r),
+      .i_rofs (rofs6_r),
+      .i_shift(shift6_r),
+      .i_dx   (sdx6),
+      .i_dy   (sdy6),
+      .i_base (sbase6),
+      .i_dy48 (sdy48_6),
+      .i_dx48 (sdx48_6),
+      .i_dykx (sdykx6),
+      .i_dxky (sdxky6),
+      .i_bias (bias6),
+      .i_pass (window_pass7),
+      .i_valid(o_valid),
+      .o_desc (o_desc)
+  );
 
 `ifndef SYNTHESIS
   property p_out_stable;
@@ -966,13 +657,6 @@ module hy_binner_setup
     );
   endproperty
   assert property (p_out_stable);
-
-  property p_small_one_window;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      o_valid && o_desc.small_tri |-> !o_desc.group && (o_desc.c1 - o_desc.c0 <= 1)
-                                  && (o_desc.r1 - o_desc.r0 <= 1);
-  endproperty
-  assert property (p_small_one_window);
 
   property p_range_order;
     @(posedge i_clk) disable iff (!i_rst_n)

@@ -158,8 +158,7 @@ module hy_binner_walk
   logic                  last1_r;
   logic                  group1_r;
   logic                  wide1_r;
-  logic                  small1_r;
-  logic       [3:0]      small_mask1_r;
+  logic       [3:0]      window_mask1_r;
   logic       [3:0]      pos_ok1_r;
   pos_t       [3:0]      pos_col1_r;
   pos_t       [3:0]      pos_row1_r;
@@ -176,18 +175,17 @@ module hy_binner_walk
 
   always_ff @(posedge i_clk) begin
     if (advance1) begin
-      rec1_r        <= desc_r.rec;
-      first1_r      <= first_r;
-      last1_r       <= last_window;
-      group1_r      <= desc_r.group;
-      wide1_r       <= wide_r;
-      small1_r      <= desc_r.small_tri;
-      small_mask1_r <= desc_r.small_mask;
-      pos_ok1_r     <= pos_ok;
-      pos_col1_r    <= pos_col;
-      pos_row1_r    <= pos_row;
-      xterm1_r      <= xterm0;
-      yterm1_r      <= yterm0;
+      rec1_r         <= desc_r.rec;
+      first1_r       <= first_r;
+      last1_r        <= last_window;
+      group1_r       <= desc_r.group;
+      wide1_r        <= wide_r;
+      window_mask1_r <= desc_r.window_mask;
+      pos_ok1_r      <= pos_ok;
+      pos_col1_r     <= pos_col;
+      pos_row1_r     <= pos_row;
+      xterm1_r       <= xterm0;
+      yterm1_r       <= yterm0;
     end
   end
 
@@ -206,7 +204,7 @@ module hy_binner_walk
         value  = xterm1_r[e][wide1_r?p : p%2] + yterm1_r[e][wide1_r?0 : p/2];
         all_in = all_in && !value[EDGE_W-1];
       end
-      hit1[p] = pos_ok1_r[p] && (small1_r ? small_mask1_r[p] : all_in);
+      hit1[p] = pos_ok1_r[p] && all_in && window_mask1_r[p];
     end
   end
 

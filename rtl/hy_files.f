@@ -28,6 +28,8 @@ rtl/hy_control_counters.sv
 rtl/hy_control.sv
 rtl/hy_axi_arbiter.sv
 rtl/hy_binner_mul.sv
+rtl/hy_binner_window.sv
+rtl/hy_binner_desc.sv
 rtl/hy_binner_setup.sv
 rtl/hy_binner_walk.sv
 rtl/hy_binner_emit.sv

@@ -1,0 +1,317 @@
+// ============================================================================
+// hy_binner_desc.sv : edge steps, corner offsets and walk descriptor
+// ============================================================================
+
+module hy_binner_desc
+  import hy_pkg::*;
+  import hy_binner_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_en,
+
+    // Stage 6, edges after the swap
+    input hy_record_t                i_rec,
+    input logic                      i_group,
+    input logic          [POS_W-1:0] i_c0,
+    input logic          [POS_W-1:0] i_c1,
+    input logic          [POS_W-1:0] i_r0,
+    input logic          [POS_W-1:0] i_r1,
+    input logic          [POS_W-1:0] i_clast,
+    input logic          [POS_W-1:0] i_rlast,
+    input logic          [      2:0] i_cofs,
+    input logic          [      2:0] i_rofs,
+    input logic          [      1:0] i_shift,
+    input hy_bin_diff_t  [      2:0] i_dx,
+    input hy_bin_diff_t  [      2:0] i_dy,
+    input hy_bin_value_t [      2:0] i_base,
+    input hy_bin_value_t [      2:0] i_dy48,
+    input hy_bin_value_t [      2:0] i_dx48,
+    input hy_bin_value_t [      2:0] i_dykx,
+    input hy_bin_value_t [      2:0] i_dxky,
+    input logic          [      2:0] i_bias,
+
+    // Stage 7
+    input logic [3:0] i_pass,
+
+    // Stage 10
+    input  logic         i_valid,
+    output hy_bin_desc_t o_desc
+);
+
+  localparam int TILE_SH = 8 + TILE_LOG2;
+  localparam int GROUP_SH = 10 + TILE_LOG2;
+
+  typedef hy_bin_value_t edge_t;
+  typedef logic [POS_W-1:0] pos_t;
+  typedef hy_bin_diff_t diff_t;
+
+  // ==========================================================================
+  // Stage 7: steps and corner offsets
+  // ==========================================================================
+
+  hy_record_t       rec7_r;
+  logic             group7_r;
+  logic       [1:0] shift7_r;
+  pos_t             lc0_7_r;
+  pos_t             lc1_7_r;
+  pos_t             lr0_7_r;
+  pos_t             lr1_7_r;
+  pos_t             clast_7_r;
+  pos_t             rlast_7_r;
+  logic       [2:0] cofs7_r;
+  logic       [2:0] rofs7_r;
+  diff_t      [2:0] sdx7_r;
+  diff_t      [2:0] sdy7_r;
+  edge_t      [2:0] sbase7_r;
+  edge_t      [2:0] sdy48_7_r;
+  edge_t      [2:0] sdx48_7_r;
+  edge_t      [2:0] sdykx7_r;
+  edge_t      [2:0] sdxky7_r;
+  logic       [2:0] bias7_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      rec7_r    <= i_rec;
+      group7_r  <= i_group;
+      shift7_r  <= i_shift;
+      lc0_7_r   <= i_c0;
+      lc1_7_r   <= i_c1;
+      lr0_7_r   <= i_r0;
+      lr1_7_r   <= i_r1;
+      clast_7_r <= i_clast;
+      rlast_7_r <= i_rlast;
+      cofs7_r   <= i_cofs;
+      rofs7_r   <= i_rofs;
+      sdx7_r    <= i_dx;
+      sdy7_r    <= i_dy;
+      sbase7_r  <= i_base;
+      sdy48_7_r <= i_dy48;
+      sdx48_7_r <= i_dx48;
+      sdykx7_r  <= i_dykx;
+      sdxky7_r  <= i_dxky;
+      bias7_r   <= i_bias;
+    end
+  end
+
+  edge_t [2:0] colstep7;
+  edge_t [2:0] rowstep7;
+  edge_t [2:0] coff7;
+  edge_t [2:0] roff7;
+  edge_t [2:0] cdx7;
+  edge_t [2:0] cdy7;
+
+  logic  [3:0] window_mask7;
+
+  // The window covers the first two tile columns and rows of the box, and
+  // the walk starts after any of them that the tile range dropped
+  always_comb begin
+    logic [1:0] column;
+    logic [1:0] row;
+    for (int p = 0; p < 4; p++) begin
+      column          = 2'(p % 2) + 2'(shift7_r[0]);
+      row             = 2'(p / 2) + 2'(shift7_r[1]);
+      window_mask7[p] = column[1] || row[1] || i_pass[{row[0], column[0]}];
+    end
+  end
+
+  // The corner taken is X1 when the edge runs upward and Y1 when it runs
+  // right. Offsets are measured from the column or row origin.
+  always_comb begin
+    edge_t ndy;
+    edge_t dxw;
+    for (int e = 0; e < 3; e++) begin
+      ndy         = -EDGE_W'(sdy7_r[e]);
+      dxw         = EDGE_W'(sdx7_r[e]);
+      colstep7[e] = group7_r ? (ndy <<< GROUP_SH) : (ndy <<< TILE_SH);
+      rowstep7[e] = group7_r ? (dxw <<< GROUP_SH) : (dxw <<< TILE_SH);
+      coff7[e]    = sdy7_r[e] < 0 ? colstep7[e] + sdy48_7_r[e] : -sdy48_7_r[e];
+      roff7[e]    = sdx7_r[e] > 0 ? rowstep7[e] - sdx48_7_r[e] : sdx48_7_r[e];
+      cdx7[e]     = sdy7_r[e] < 0 ? (sdykx7_r[e] <<< 8) : '0;
+      cdy7[e]     = sdx7_r[e] > 0 ? -(sdxky7_r[e] <<< 8) : '0;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 8: clipped offsets and biased base
+  // ==========================================================================
+
+  hy_record_t       rec8_r;
+  logic             group8_r;
+  logic       [3:0] window_mask8_r;
+  pos_t             lc0_8_r;
+  pos_t             lc1_8_r;
+  pos_t             lr0_8_r;
+  pos_t             lr1_8_r;
+  pos_t             clast_8_r;
+  pos_t             rlast_8_r;
+  logic       [2:0] cofs8_r;
+  logic       [2:0] rofs8_r;
+  edge_t      [2:0] colstep8_r;
+  edge_t      [2:0] rowstep8_r;
+  edge_t      [2:0] coff8_r;
+  edge_t      [2:0] roff8_r;
+  edge_t      [2:0] cdx8_r;
+  edge_t      [2:0] cdy8_r;
+  edge_t      [2:0] sbase8_r;
+  logic       [2:0] bias8_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      rec8_r         <= rec7_r;
+      group8_r       <= group7_r;
+      window_mask8_r <= window_mask7;
+      lc0_8_r        <= lc0_7_r;
+      lc1_8_r        <= lc1_7_r;
+      lr0_8_r        <= lr0_7_r;
+      lr1_8_r        <= lr1_7_r;
+      clast_8_r      <= clast_7_r;
+      rlast_8_r      <= rlast_7_r;
+      cofs8_r        <= cofs7_r;
+      rofs8_r        <= rofs7_r;
+      colstep8_r     <= colstep7;
+      rowstep8_r     <= rowstep7;
+      coff8_r        <= coff7;
+      roff8_r        <= roff7;
+      cdx8_r         <= cdx7;
+      cdy8_r         <= cdy7;
+      sbase8_r       <= sbase7_r;
+      bias8_r        <= bias7_r;
+    end
+  end
+
+  edge_t [2:0] coffc8;
+  edge_t [2:0] roffc8;
+  edge_t [2:0] sbb8;
+  edge_t [2:0] colstep3_8;
+  edge_t [2:0] rowstep3_8;
+
+  always_comb begin
+    for (int e = 0; e < 3; e++) begin
+      coffc8[e]     = coff8_r[e] + cdx8_r[e];
+      roffc8[e]     = roff8_r[e] + cdy8_r[e];
+      sbb8[e]       = sbase8_r[e] - EDGE_W'(bias8_r[e]);
+      colstep3_8[e] = colstep8_r[e] + (colstep8_r[e] <<< 1);
+      rowstep3_8[e] = rowstep8_r[e] + (rowstep8_r[e] <<< 1);
+    end
+  end
+
+  // ==========================================================================
+  // Stage 9: start values
+  // ==========================================================================
+
+  hy_record_t       rec9_r;
+  logic             group9_r;
+  logic       [3:0] window_mask9_r;
+  pos_t             lc0_9_r;
+  pos_t             lc1_9_r;
+  pos_t             lr0_9_r;
+  pos_t             lr1_9_r;
+  pos_t             clast_9_r;
+  pos_t             rlast_9_r;
+  logic       [2:0] cofs9_r;
+  logic       [2:0] rofs9_r;
+  edge_t      [2:0] colstep9_r;
+  edge_t      [2:0] rowstep9_r;
+  edge_t      [2:0] colstep3_9_r;
+  edge_t      [2:0] rowstep3_9_r;
+  edge_t      [2:0] coff9_r;
+  edge_t      [2:0] coffc9_r;
+  edge_t      [2:0] roff9_r;
+  edge_t      [2:0] roffc9_r;
+  edge_t      [2:0] sbb9_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      rec9_r         <= rec8_r;
+      group9_r       <= group8_r;
+      window_mask9_r <= window_mask8_r;
+      lc0_9_r        <= lc0_8_r;
+      lc1_9_r        <= lc1_8_r;
+      lr0_9_r        <= lr0_8_r;
+      lr1_9_r        <= lr1_8_r;
+      clast_9_r      <= clast_8_r;
+      rlast_9_r      <= rlast_8_r;
+      cofs9_r        <= cofs8_r;
+      rofs9_r        <= rofs8_r;
+      colstep9_r     <= colstep8_r;
+      rowstep9_r     <= rowstep8_r;
+      colstep3_9_r   <= colstep3_8;
+      rowstep3_9_r   <= rowstep3_8;
+      coff9_r        <= coff8_r;
+      coffc9_r       <= coffc8;
+      roff9_r        <= roff8_r;
+      roffc9_r       <= roffc8;
+      sbb9_r         <= sbb8;
+    end
+  end
+
+  function automatic edge_t step_times(edge_t step, edge_t step3, logic [2:0] n);
+    case (n)
+      3'd0:    return '0;
+      3'd1:    return step;
+      3'd2:    return step <<< 1;
+      3'd3:    return step3;
+      default: return step <<< 2;
+    endcase
+  endfunction
+
+  hy_bin_desc_t desc9;
+
+  always_comb begin
+    desc9.rec         = rec9_r;
+    desc9.group       = group9_r;
+    desc9.c0          = lc0_9_r;
+    desc9.c1          = lc1_9_r;
+    desc9.r0          = lr0_9_r;
+    desc9.r1          = lr1_9_r;
+    desc9.clast       = clast_9_r;
+    desc9.rlast       = rlast_9_r;
+    desc9.window_mask = window_mask9_r;
+    for (int e = 0; e < 3; e++) begin
+      desc9.edges[e].colstep  = colstep9_r[e];
+      desc9.edges[e].colstep3 = colstep3_9_r[e];
+      desc9.edges[e].rowstep  = rowstep9_r[e];
+      desc9.edges[e].coff     = coff9_r[e];
+      desc9.edges[e].coffc    = coffc9_r[e];
+      desc9.edges[e].ybase    = sbb9_r[e] + roff9_r[e];
+      desc9.edges[e].ybasec   = sbb9_r[e] + roffc9_r[e];
+      desc9.edges[e].colacc0  = step_times(colstep9_r[e], colstep3_9_r[e], cofs9_r);
+      desc9.edges[e].rowacc0  = step_times(rowstep9_r[e], rowstep3_9_r[e], rofs9_r);
+    end
+  end
+
+  // ==========================================================================
+  // Stage 10: descriptor
+  // ==========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      o_desc <= desc9;
+    end
+  end
+
+
+`ifndef SYNTHESIS
+  property p_group_no_window;
+    @(posedge i_clk) disable iff (!i_rst_n) i_valid && o_desc.group |-> (o_desc.window_mask == '1);
+  endproperty
+  assert property (p_group_no_window);
+
+  // A window decides tiles only for a box that takes a single walk window
+  property p_window_single;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && (o_desc.window_mask != '1) |-> (o_desc.c1 - o_desc.c0 <= POS_W'(1))
+                                             && (o_desc.r1 - o_desc.r0 <= POS_W'(1));
+  endproperty
+  assert property (p_window_single);
+
+  property p_step3;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      i_valid |-> (o_desc.edges[0].colstep3 == o_desc.edges[0].colstep * 3)
+              && (o_desc.edges[1].colstep3 == o_desc.edges[1].colstep * 3)
+              && (o_desc.edges[2].colstep3 == o_desc.edges[2].colstep * 3);
+  endproperty
+  assert property (p_step3);
+`endif
+endmodule
