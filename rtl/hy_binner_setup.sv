@@ -155,8 +155,8 @@ module hy_binner_setup
   logic        group2;
   crd_t        ox2;
   crd_t        oy2;
-  crd_t  [2:0] rx2;
-  crd_t  [2:0] ry2;
+  crd_t  [1:0] rx2;
+  crd_t  [1:0] ry2;
   wide_t [3:0] xlo2;
   wide_t [3:0] xhi2;
   wide_t [3:0] ylo2;
@@ -185,7 +185,7 @@ module hy_binner_setup
 
     ox2 = CRD_W'(c0_2[POS_W-1:2]) << GROUP_SH;
     oy2 = CRD_W'(r0_2[POS_W-1:2]) << GROUP_SH;
-    for (int k = 0; k < 3; k++) begin
+    for (int k = 0; k < 2; k++) begin
       rx2[k] = xs2_r[k] - ox2;
       ry2[k] = ys2_r[k] - oy2;
     end
@@ -208,8 +208,8 @@ module hy_binner_setup
   logic       [1:0] cull3_r;
   diff_t      [2:0] dx3_r;
   diff_t      [2:0] dy3_r;
-  crd_t       [2:0] rx3_r;
-  crd_t       [2:0] ry3_r;
+  crd_t       [1:0] rx3_r;
+  crd_t       [1:0] ry3_r;
   crd_t             bx0_3_r;
   crd_t             bx1_3_r;
   crd_t             by0_3_r;
@@ -332,8 +332,8 @@ module hy_binner_setup
 
   prod_t area_p0_5;
   prod_t area_p1_5;
-  prod_t [2:0] base_p0_5;
-  prod_t [2:0] base_p1_5;
+  prod_t [1:0] base_p0_5;
+  prod_t [1:0] base_p1_5;
 
   // A = dx2*dy0 - dx0*dy2 with the stream's vertex order
   hy_binner_mul u_area_mul0 (
@@ -355,7 +355,9 @@ module hy_binner_setup
   );
 
   // Edge e at the origin is dy*(xa - ox) - dx*(ya - oy)
-  for (genvar e = 0; e < 3; e++) begin : g_base
+  // The three edge functions sum to A at every point, so the third one
+  // at the origin is taken from the other two in stage 6.
+  for (genvar e = 0; e < 2; e++) begin : g_base
     hy_binner_mul u_base_mul0 (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
@@ -490,11 +492,11 @@ module hy_binner_setup
   end
 
   edge_t       area5;
-  edge_t [2:0] base5;
+  edge_t [1:0] base5;
 
   always_comb begin
     area5 = EDGE_W'(area_p0_5) - EDGE_W'(area_p1_5);
-    for (int e = 0; e < 3; e++) begin
+    for (int e = 0; e < 2; e++) begin
       base5[e] = EDGE_W'(base_p0_5[e]) - EDGE_W'(base_p1_5[e]);
     end
   end
@@ -525,7 +527,7 @@ module hy_binner_setup
   edge_t      [2:0] dykx6_r;
   edge_t      [2:0] dxky6_r;
   edge_t            area6_r;
-  edge_t      [2:0] base6_r;
+  edge_t      [1:0] base6_r;
 
   always_ff @(posedge i_clk) begin
     if (advance) begin
@@ -580,13 +582,17 @@ module hy_binner_setup
     for (int e = 0; e < 3; e++) begin
       sdx6[e]    = swap6 ? -dx6_r[e] : dx6_r[e];
       sdy6[e]    = swap6 ? -dy6_r[e] : dy6_r[e];
-      sbase6[e]  = swap6 ? -base6_r[e] : base6_r[e];
       sdy48_6[e] = swap6 ? -dy48_6_r[e] : dy48_6_r[e];
       sdx48_6[e] = swap6 ? -dx48_6_r[e] : dx48_6_r[e];
       sdykx6[e]  = swap6 ? -dykx6_r[e] : dykx6_r[e];
       sdxky6[e]  = swap6 ? -dxky6_r[e] : dxky6_r[e];
       bias6[e]   = !((sdy6[e] == '0 && sdx6[e] > 0) || sdy6[e] < 0);
     end
+
+    for (int e = 0; e < 2; e++) begin
+      sbase6[e] = swap6 ? -base6_r[e] : base6_r[e];
+    end
+    sbase6[2] = swap6 ? (base6_r[0] + base6_r[1] - area6_r) : (area6_r - base6_r[0] - base6_r[1]);
   end
 
   // Drop events
