@@ -45,10 +45,11 @@ include dv/ref/ref.mk
 include dv/tb/tb.mk
 include dv/unit/quad_order/unit.mk
 include dv/unit/list_manager/unit.mk
+include dv/unit/binner/unit.mk
 include dv/unit/ram/unit.mk
 include dv/mutants/mutants.mk
 
-test: test-ref test-ram test-list-manager test-quad-order test-top measure
+test: test-ref test-ram test-list-manager test-binner test-quad-order test-top measure
 
 # ----------------------------------------------------------------------------
 # Protocol models (outside CI)

@@ -610,6 +610,30 @@ static Binned bin_triangle(const Geometry& g, const Triangle& t) {
   return out;
 }
 
+std::vector<BinnedTriangle> bin_frame(const Build& b, const Frame& f) {
+  Geometry g(b, f.desc);
+  std::vector<BinnedTriangle> out;
+  uint32_t seq = 0;
+  for (const Beat& beat : f.beats) {
+    if (!beat.no_triangle) {
+      Triangle t = decode_triangle(beat);
+      uint32_t my_seq = seq++;
+      if (!t.malformed) {
+        State st = decode_state(f.states[t.state_id]);
+        bool cull_face = t.front ? (st.cull & 1) : (st.cull & 2);
+        if (t.area != 0 && !cull_face && !sample_box_empty(t, f.desc.width, f.desc.height)) {
+          Binned bins = bin_triangle(g, t);
+          bool group = !bins.groups.empty();
+          if (group || !bins.tiles.empty())
+            out.push_back({my_seq, group, group ? bins.groups : bins.tiles});
+        }
+      }
+    }
+    if (beat.last) break;
+  }
+  return out;
+}
+
 // ============================================================================
 // Frame
 // ============================================================================

@@ -115,6 +115,17 @@ Expected run_frame(const Build&, const Frame&);
 // True when the triangle covers a sample of tile (tx, ty) inside the target
 bool covers_any_sample(const Build&, const Desc&, const Beat&, uint32_t tx, uint32_t ty);
 
+// Entries of one listed triangle in emission order, header indices of
+// tiles (256*ty+tx) or groups (64*gy+gx)
+struct BinnedTriangle {
+  uint32_t              seq;
+  bool                  group;
+  std::vector<uint32_t> cells;
+};
+
+// Binning only, every triangle with at least one entry
+std::vector<BinnedTriangle> bin_frame(const Build&, const Frame&);
+
 // ============================================================================
 // Building blocks, exposed for tests
 // ============================================================================
