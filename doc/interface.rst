@@ -215,13 +215,38 @@ A triangle that was not culled is listed in tile ``(tx, ty)`` when both hold:
 Candidate tiles are those with ``0 <= tx < ceil(W/T)`` and
 ``0 <= ty < ceil(H/T)`` whose pixel range meets the bounding box.
 
-Small triangles
----------------
+Sample window
+-------------
 
-A triangle whose bounding box lies inside one 2x2-pixel window (both
-``floor(bx1/256) - floor(bx0/256)`` and ``floor(by1/256) - floor(by0/256)``
-at most 1) is listed in a tile only when at least one sample of that window
-inside the tile and the render target is inside the triangle.
+A triangle whose bounding box meets at most two tile columns and two tile
+rows, that is
+
+``floor(bx1 / (256*T)) - floor(bx0 / (256*T)) <= 1`` and
+``floor(by1 / (256*T)) - floor(by0 / (256*T)) <= 1``,
+
+is also tested at the samples of a 4x4-pixel window
+``[wx, wx + 3] x [wy, wy + 3]`` in pixel coordinates. The window is centered
+on the tile boundary that the box crosses, or starts at the box when it
+crosses none:
+
+* ``wx = T*floor(bx1 / (256*T)) - 2`` when the box meets two tile columns,
+  and ``wx = floor(bx0 / 256)`` otherwise;
+* ``wy`` follows from ``by0`` and ``by1`` in the same way.
+
+The piece of a candidate tile is its pixel range clipped to the render target
+and to the pixel range of the box, ``[floor(bx0/256), floor(bx1/256)]`` by
+``[floor(by0/256), floor(by1/256)]``. When the piece lies inside the window,
+the tile is listed only when it passes the tile test and at least one sample
+of the piece (the four samples of each of its pixels, at
+``256*px + 16*sx_k`` and ``256*py + 16*sy_k``) is inside the triangle by the
+edge rule above. Every other candidate tile is decided by the tile test
+alone.
+
+A tile in which the triangle covers a sample always passes the tile test, so
+the window never removes it. A triangle whose box lies inside one 2x2-pixel
+window is listed in exactly the tiles where it covers a sample. A box that
+meets at most two tile columns and rows has at most four candidate tiles, so
+the window test never applies at group level.
 
 Group level
 -----------

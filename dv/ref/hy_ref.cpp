@@ -593,10 +593,18 @@ static Binned bin_triangle(const Geometry& g, const Triangle& t) {
     return out;
   }
 
-  // Tile level
+  // Sample window, on the crossed tile boundary or at the box. The box is
+  // taken unclipped, so a box that leaves the target still decides it.
+  const int64_t T = g.tile_px;
   int64_t px0 = t.bx0 >> 8, px1 = t.bx1 >> 8;
   int64_t py0 = t.by0 >> 8, py1 = t.by1 >> 8;
-  bool small = (px1 - px0 <= 1) && (py1 - py0 <= 1);
+  int64_t cx0 = t.bx0 / (256 * T), cx1 = t.bx1 / (256 * T);
+  int64_t cy0 = t.by0 / (256 * T), cy1 = t.by1 / (256 * T);
+  bool    windowed = (cx1 - cx0 <= 1) && (cy1 - cy0 <= 1);
+  int64_t wx = (cx1 != cx0) ? T * cx1 - 2 : px0;
+  int64_t wy = (cy1 != cy0) ? T * cy1 - 2 : py0;
+
+  // Tile level
   for (uint32_t ty = ty0; ty <= ty1; ty++)
     for (uint32_t tx = tx0; tx <= tx1; tx++) {
       int64_t x0 = g.rect_lo(g.tile_px * tx);
@@ -604,7 +612,14 @@ static Binned bin_triangle(const Geometry& g, const Triangle& t) {
       int64_t y0 = g.rect_lo(g.tile_px * ty);
       int64_t y1 = g.rect_hi(g.tile_px * (ty + 1), g.height);
       if (!rect_test(t, x0, x1, y0, y1)) continue;
-      if (small && !tile_has_sample(g, t, tx, ty, px0, px1, py0, py1)) continue;
+      if (windowed) {
+        int64_t piece_x0 = std::max<int64_t>(T * tx, px0);
+        int64_t piece_x1 = std::min<int64_t>({T * tx + T - 1, (int64_t)g.width - 1, px1});
+        int64_t piece_y0 = std::max<int64_t>(T * ty, py0);
+        int64_t piece_y1 = std::min<int64_t>({T * ty + T - 1, (int64_t)g.height - 1, py1});
+        bool in_window = piece_x0 >= wx && piece_x1 <= wx + 3 && piece_y0 >= wy && piece_y1 <= wy + 3;
+        if (in_window && !tile_has_sample(g, t, tx, ty, px0, px1, py0, py1)) continue;
+      }
       out.tiles.push_back(256 * ty + tx);
     }
   return out;

@@ -460,6 +460,136 @@ static void test_binning() {
 }
 
 // ============================================================================
+// Sample window
+// ============================================================================
+
+// Brute force over every sample of the tile inside the target
+static int covered_samples(const Build& b, const Desc& d, const Triangle& t, uint32_t tx,
+                           uint32_t ty) {
+  int count = 0;
+  for (uint32_t y = ty * b.tile_px; y < std::min<uint32_t>((ty + 1) * b.tile_px, d.height); y++)
+    for (uint32_t x = tx * b.tile_px; x < std::min<uint32_t>((tx + 1) * b.tile_px, d.width); x++)
+      for (int k = 0; k < 4; k++)
+        if (inside(t, 256LL * x + 16 * SAMPLE_X[k], 256LL * y + 16 * SAMPLE_Y[k])) count++;
+  return count;
+}
+
+static std::set<uint32_t> listed_tiles(const Build& b, const Desc& d, const Beat& beat) {
+  Frame f;
+  f.desc = d;
+  StateWords plain = encode_state(plain_state());
+  for (int i = 0; i < 64; i++) f.states[i] = plain;
+  f.beats.assign(1, beat);
+  f.beats.back().last = true;
+  std::set<uint32_t> tiles;
+  for (const BinnedTriangle& binned : bin_frame(b, f))
+    if (!binned.group) tiles.insert(binned.cells.begin(), binned.cells.end());
+  return tiles;
+}
+
+// Every tile with a covered sample is listed. A box inside a 2x2-pixel
+// window is listed exactly where it covers a sample. Returns the number of
+// listed tiles without a covered sample.
+static int check_window(const Build& b, const Desc& d, const Beat& beat) {
+  Triangle t = decode_triangle(beat);
+  if (t.malformed || t.area == 0 || sample_box_empty(t, d.width, d.height)) return 0;
+  std::set<uint32_t> listed = listed_tiles(b, d, beat);
+  int64_t span = 256LL * b.tile_px;
+  if ((t.bx1 / span - t.bx0 / span + 1) * (t.by1 / span - t.by0 / span + 1) > 8) return 0;
+  bool tiny = (t.bx1 >> 8) - (t.bx0 >> 8) <= 1 && (t.by1 >> 8) - (t.by0 >> 8) <= 1;
+  int  empty = 0;
+  uint32_t tiles_x = (d.width + b.tile_px - 1) / b.tile_px;
+  uint32_t tiles_y = (d.height + b.tile_px - 1) / b.tile_px;
+  for (int64_t ty = t.by0 / span; ty <= t.by1 / span && ty < tiles_y; ty++)
+    for (int64_t tx = t.bx0 / span; tx <= t.bx1 / span && tx < tiles_x; tx++) {
+      bool covered = covered_samples(b, d, t, (uint32_t)tx, (uint32_t)ty) > 0;
+      bool is_listed = listed.count((uint32_t)(256 * ty + tx)) > 0;
+      if (covered) CHECK(is_listed);
+      if (tiny) CHECK_EQ(is_listed, covered);
+      if (is_listed && !covered) empty++;
+    }
+  return empty;
+}
+
+static void test_sample_window() {
+  Build large = large_build();
+  Desc  d     = make_desc(512, 512);
+
+  // Hypotenuse x + y = 64.445 px grazes the corner of tile (1, 1): it passes
+  // the rectangle test there but covers no sample, and the 4x4 window
+  // [30, 33] holds every piece.
+  {
+    Beat beat = triangle_beat(7798, 7798, 0, 8700, 7798, 0, 7798, 8700, 0, 0);
+    Triangle t = decode_triangle(beat);
+    CHECK(rect_test(t, 8192 + 48, 2 * 8192 - 48, 8192 + 48, 2 * 8192 - 48));
+    CHECK_EQ(covered_samples(large, d, t, 1, 1), 0);
+    CHECK(covered_samples(large, d, t, 1, 0) > 0);
+    CHECK(covered_samples(large, d, t, 0, 1) > 0);
+    CHECK(listed_tiles(large, d, beat) == std::set<uint32_t>({0, 1, 256}));
+    CHECK_EQ(check_window(large, d, beat), 0);
+  }
+
+  // Sliver along the x = 32 tile edge, over pixel rows 10 to 12. It reaches
+  // into tile (1, 0) at y = 10.1 between the sample rows there.
+  {
+    Beat beat = triangle_beat(px256(31.75), px256(10.0), 0, px256(32.25), px256(10.1), 0,
+                              px256(31.8), px256(12.9), 0, 0);
+    Triangle t = decode_triangle(beat);
+    CHECK(rect_test(t, 8192 + 48, 2 * 8192 - 48, 48, 8192 - 48));
+    CHECK_EQ(covered_samples(large, d, t, 1, 0), 0);
+    CHECK(listed_tiles(large, d, beat) == std::set<uint32_t>({0}));
+    CHECK_EQ(check_window(large, d, beat), 0);
+
+    // Longer than the window, so the tile test alone decides
+    Beat longer = triangle_beat(px256(31.75), px256(10.0), 0, px256(32.25), px256(10.1), 0,
+                                px256(31.8), px256(20.9), 0, 0);
+    CHECK(listed_tiles(large, d, longer).count(0));
+    check_window(large, d, longer);
+  }
+
+  // One covered sample in the neighbour tile keeps that tile listed
+  {
+    Beat beat = triangle_beat(px256(30.1), px256(5.0), 0, px256(32.4), px256(5.15), 0, px256(30.2),
+                              px256(7.5), 0, 0);
+    Triangle t = decode_triangle(beat);
+    CHECK_EQ(covered_samples(large, d, t, 1, 0), 1);
+    CHECK(listed_tiles(large, d, beat) == std::set<uint32_t>({0, 1}));
+    CHECK_EQ(check_window(large, d, beat), 0);
+  }
+
+  // Random small triangles and slivers at tile corners and edges, both
+  // builds, with clipped border tiles and the target's far edge
+  std::mt19937_64 rng(7);
+  auto real = [&rng]() { return (double)(rng() >> 11) / 9007199254740992.0; };
+  for (const Build& b : {large_build(), small_build()}) {
+    int listed_empty = 0;
+    for (int i = 0; i < 6000; i++) {
+      uint32_t w = (i % 3 == 0) ? b.max_rt : 40 + (uint32_t)(rng() % 300);
+      uint32_t h = (i % 3 == 0) ? b.max_rt : 40 + (uint32_t)(rng() % 300);
+      Desc dd = make_desc(w, h);
+      double cx = b.tile_px * (double)(rng() % (w / b.tile_px + 1)) + (real() - 0.5) * 0.5;
+      double cy = b.tile_px * (double)(rng() % (h / b.tile_px + 1)) + (real() - 0.5) * 0.5;
+      if (i % 3 == 0 && i % 2 == 0) cx = b.max_rt - real() * 3;
+      double size = (i % 4 == 0) ? 0.6 : 1.0 + real() * 5;
+      double px[3], py[3];
+      for (int v = 0; v < 3; v++) {
+        px[v] = std::max(0.0, std::min(8191.99, cx + (real() - 0.5) * size));
+        py[v] = std::max(0.0, std::min(8191.99, cy + (real() - 0.5) * size));
+      }
+      if (i % 5 == 0) {
+        px[2] = px[0] + (px[1] - px[0]) * 0.5 + 0.02;
+        py[2] = py[0] + (py[1] - py[0]) * 0.5;
+      }
+      Beat beat = triangle_beat(px256(px[0]), px256(py[0]), 0, px256(px[1]), px256(py[1]), 0,
+                                px256(px[2]), px256(py[2]), 0, 0);
+      listed_empty += check_window(b, dd, beat);
+    }
+    std::printf("info: %d px tiles, sample window sweep lists %d tiles without a covered sample\n",
+                b.tile_px, listed_empty);
+  }
+}
+
+// ============================================================================
 // Shared-edge mesh
 // ============================================================================
 
@@ -807,6 +937,7 @@ int main() {
   test_blend();
   test_sample_box();
   test_binning();
+  test_sample_window();
   test_mesh(13, 11, false);
   test_mesh(3, 2, true);
   test_ordering();

@@ -198,20 +198,51 @@ bool Bench::run(const hy_ref::Frame& frame, const std::string& label) {
   cycle_++;
   top_->i_bin_en = 0;
 
-  // Entries against the model, in order
-  size_t count = std::min(seen.size(), expected.size());
-  for (size_t index = 0; index < count && errors < 10; index++) {
-    const Entry& got = seen[index];
-    const Entry& want = expected[index];
-    if (got.seq == want.seq && got.group == want.group && got.cell == want.cell) continue;
-    Log::error("binner", format("%s entry %zu: triangle %u %s %u (%u, %u), the model has triangle "
-                                "%u %s %u (%u, %u)",
-                                label.c_str(), index, got.seq, got.group ? "group" : "tile",
-                                got.cell, got.cell % (got.group ? 64 : 256),
-                                got.cell / (got.group ? 64 : 256), want.seq,
-                                want.group ? "group" : "tile", want.cell,
-                                want.cell % (want.group ? 64 : 256),
-                                want.cell / (want.group ? 64 : 256)));
+  // Entries against the model, triangle by triangle in submission order
+  std::vector<const hy_ref::Beat*> by_seq;
+  for (const hy_ref::Beat& beat : frame.beats) {
+    if (!beat.no_triangle) by_seq.push_back(&beat);
+  }
+  auto split = [](const std::vector<Entry>& entries) {
+    std::vector<std::pair<uint32_t, std::vector<Entry>>> triangles;
+    for (const Entry& entry : entries) {
+      if (triangles.empty() || triangles.back().first != entry.seq) triangles.push_back({entry.seq, {}});
+      triangles.back().second.push_back(entry);
+    }
+    return triangles;
+  };
+  auto describe = [](const std::vector<Entry>& entries) {
+    std::string text;
+    for (const Entry& entry : entries) {
+      uint32_t row = entry.group ? 64 : 256;
+      text += format(" %s(%u, %u)", entry.group ? "group" : "", entry.cell % row, entry.cell / row);
+    }
+    return text.empty() ? std::string(" none") : text;
+  };
+  auto got  = split(seen);
+  auto want = split(expected);
+  size_t g = 0, w = 0;
+  while ((g < got.size() || w < want.size()) && errors < 10) {
+    uint32_t seq = std::min(g < got.size() ? got[g].first : ~0u, w < want.size() ? want[w].first : ~0u);
+    std::vector<Entry> got_entries, want_entries;
+    if (g < got.size() && got[g].first == seq) got_entries = got[g++].second;
+    if (w < want.size() && want[w].first == seq) want_entries = want[w++].second;
+    bool same = got_entries.size() == want_entries.size();
+    for (size_t index = 0; same && index < got_entries.size(); index++) {
+      same = got_entries[index].group == want_entries[index].group &&
+             got_entries[index].cell == want_entries[index].cell;
+    }
+    if (same) continue;
+    std::string vertices;
+    if (seq < by_seq.size()) {
+      for (int vertex = 0; vertex < 3; vertex++) {
+        vertices += format(" (%u, %u)", static_cast<unsigned>(get_field(by_seq[seq]->data, 72 * vertex, 24)),
+                           static_cast<unsigned>(get_field(by_seq[seq]->data, 72 * vertex + 24, 24)));
+      }
+    }
+    Log::error("binner", format("%s triangle %u, vertices in 1/256 px%s: emitted%s, the model lists%s",
+                                label.c_str(), seq, vertices.c_str(), describe(got_entries).c_str(),
+                                describe(want_entries).c_str()));
     errors++;
   }
   if (seen.size() != expected.size()) {

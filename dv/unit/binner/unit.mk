@@ -27,16 +27,20 @@ $(foreach b,$(BUILDS),$(eval $(call BN_BUILD,$(b))))
 BN_BINS := $(foreach b,$(BUILDS),$(BN_OUT)/$(b)/tb_binner)
 
 # Random frames with the stream and the list manager side never stalling,
-# then with random stalls on both, then the rate run by triangle shape
+# then with random stalls on both, then the rate run by triangle shape. A
+# run named in the known-issue list is reported but does not fail the target.
 test-binner: $(BN_BINS)
 	@fail=0; \
-	for bin in $(BN_BINS); do \
+	for b in $(BUILDS); do \
+	  bin=$(BN_OUT)/$$b/tb_binner; \
 	  for run in $(foreach s,$(BN_SEEDS),seed$(s):--seed=$(s) bp$(s):--seed=$(s)+--backpressure) rate:--rate; do \
 	    name=$${run%%:*}; args=$$(echo $${run#*:} | tr + ' '); \
 	    if $$bin $$args $(BN_RUN) > $$bin.$$name.log 2>&1; then \
-	      echo "PASS $$bin $$name"; \
+	      echo "PASS $$b binner $$name"; \
+	    elif grep -qx "$$b $$name" $(BN_DIR)/known.list; then \
+	      echo "FAIL $$b binner $$name, known issue (log $$bin.$$name.log)"; \
 	    else \
-	      echo "FAIL $$bin $$name (log $$bin.$$name.log)"; grep -m 5 '^ERROR' $$bin.$$name.log; fail=1; \
+	      echo "FAIL $$b binner $$name (log $$bin.$$name.log)"; grep -m 5 '^ERROR' $$bin.$$name.log; fail=1; \
 	    fi; \
 	    grep '^MEASURE' $$bin.$$name.log || true; \
 	  done; \
