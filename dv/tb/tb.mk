@@ -5,9 +5,10 @@
 TB_DIR      := dv/tb
 TB_CASES    := dv/tests/cases
 TB_SRCS     := $(addprefix $(TB_DIR)/,tb_main.cpp tb_tests.cpp tb_measure.cpp tb_frame.cpp \
-               tb_harness.cpp tb_axi_mem.cpp tb_shader.cpp tb_stream.cpp tb_util.cpp tb_review.cpp) \
+               tb_harness.cpp tb_axi_mem.cpp tb_shader.cpp tb_stream.cpp tb_util.cpp tb_review.cpp \
+               tb_random.cpp) \
                dv/ref/hy_ref.cpp
-TB_HDRS     := $(wildcard $(TB_DIR)/*.h) dv/ref/hy_ref.h
+TB_HDRS     := $(wildcard $(TB_DIR)/*.h) dv/ref/hy_ref.h $(TB_DIR)/tb_public.vlt
 TB_RTL      := $(shell grep "\.sv$$" rtl/hy_files.f 2>/dev/null)
 TB_CXXFLAGS := -std=c++17 -I$(abspath $(TB_DIR)) -I$(abspath dv/ref)
 
@@ -32,23 +33,23 @@ tb-small-trace: $(BUILD)/tb_small/trace/Vhy_tbr_top
 
 $(BUILD)/tb_large/Vhy_tbr_top: $(TB_SRCS) $(TB_HDRS) $(TB_RTL) rtl/hy_large.f
 	@mkdir -p $(dir $@)obj
-	$(VERILATOR) $(TB_VFLAGS) -f rtl/hy_large.f -CFLAGS "$(TB_CXXFLAGS)" \
+	$(VERILATOR) $(TB_VFLAGS) $(TB_DIR)/tb_public.vlt -f rtl/hy_large.f -CFLAGS "$(TB_CXXFLAGS)" \
 	  --Mdir $(BUILD)/tb_large/obj -o $(abspath $@) $(abspath $(TB_SRCS))
 
 $(BUILD)/tb_small/Vhy_tbr_top: $(TB_SRCS) $(TB_HDRS) $(TB_RTL) rtl/hy_small.f
 	@mkdir -p $(dir $@)obj
-	$(VERILATOR) $(TB_VFLAGS) -f rtl/hy_small.f -CFLAGS "$(TB_CXXFLAGS) -DHY_TB_SMALL" \
+	$(VERILATOR) $(TB_VFLAGS) $(TB_DIR)/tb_public.vlt -f rtl/hy_small.f -CFLAGS "$(TB_CXXFLAGS) -DHY_TB_SMALL" \
 	  --Mdir $(BUILD)/tb_small/obj -o $(abspath $@) $(abspath $(TB_SRCS))
 
 # Waveform builds for triage of one failing case
 $(BUILD)/tb_large/trace/Vhy_tbr_top: $(TB_SRCS) $(TB_HDRS) $(TB_RTL) rtl/hy_large.f
 	@mkdir -p $(dir $@)obj
-	$(VERILATOR) $(TB_VFLAGS) --trace -f rtl/hy_large.f -CFLAGS "$(TB_CXXFLAGS)" \
+	$(VERILATOR) $(TB_VFLAGS) --trace $(TB_DIR)/tb_public.vlt -f rtl/hy_large.f -CFLAGS "$(TB_CXXFLAGS)" \
 	  --Mdir $(BUILD)/tb_large/trace/obj -o $(abspath $@) $(abspath $(TB_SRCS))
 
 $(BUILD)/tb_small/trace/Vhy_tbr_top: $(TB_SRCS) $(TB_HDRS) $(TB_RTL) rtl/hy_small.f
 	@mkdir -p $(dir $@)obj
-	$(VERILATOR) $(TB_VFLAGS) --trace -f rtl/hy_small.f -CFLAGS "$(TB_CXXFLAGS) -DHY_TB_SMALL" \
+	$(VERILATOR) $(TB_VFLAGS) --trace $(TB_DIR)/tb_public.vlt -f rtl/hy_small.f -CFLAGS "$(TB_CXXFLAGS) -DHY_TB_SMALL" \
 	  --Mdir $(BUILD)/tb_small/trace/obj -o $(abspath $@) $(abspath $(TB_SRCS))
 
 # Bus models against their own masters

@@ -24,6 +24,14 @@ const char* plus_argument(int argc, char** argv, const char* name) {
   return nullptr;
 }
 
+std::vector<TestEntry> every_test() {
+  std::vector<TestEntry> joined = tests();
+  for (const auto* more : {&random_tests(), &measure_tests()}) {
+    joined.insert(joined.end(), more->begin(), more->end());
+  }
+  return joined;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -31,7 +39,7 @@ int main(int argc, char** argv) {
   context->commandArgs(argc, argv);
 
   if (plus_argument(argc, argv, "+list")) {
-    for (const TestEntry& entry : tests()) {
+    for (const TestEntry& entry : every_test()) {
       printf("%s%s\n", entry.name, entry.measurement ? " (measurement)" : "");
     }
     return 0;
@@ -48,8 +56,9 @@ int main(int argc, char** argv) {
     return 2;
   }
 
-  const TestEntry* chosen = nullptr;
-  for (const TestEntry& entry : tests()) {
+  const TestEntry*       chosen = nullptr;
+  std::vector<TestEntry> entries = every_test();
+  for (const TestEntry& entry : entries) {
     if (std::string(entry.name) == name) chosen = &entry;
   }
   if (!chosen) {

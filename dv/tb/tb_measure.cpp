@@ -7,6 +7,8 @@
 #include <map>
 
 #include "tb_tests.h"
+#include "verilated.h"
+#include "verilated_syms.h"
 
 namespace tb {
 
@@ -40,13 +42,121 @@ void report(const char* name, double value, const char* unit, const char* relati
          relation, target, met ? "met" : "MISSED", note.empty() ? "" : ", ", note.c_str());
 }
 
+void figure(const char* name, double value, const char* unit, const std::string& note) {
+  printf("MEASURE %-5s %-28s %8.3f %-18s no target: %s\n", build().name, name, value, unit,
+         note.c_str());
+}
+
+// ============================================================================
+// Nets between units
+// ============================================================================
+
+// Read through the public_flat_rd entries of the testbench's Verilator
+// configuration, so the RTL is not edited for them
+class Net {
+ public:
+  explicit Net(const char* name) {
+    const VerilatedScope* scope = Verilated::threadContextp()->scopeFind("TOP.hy_tbr_top");
+    const VerilatedVar*   var   = scope ? scope->varFind(name) : nullptr;
+    if (!var) {
+      Log::error("measure", format("net hy_tbr_top.%s is not readable", name));
+      return;
+    }
+    data_  = var->datap();
+    bytes_ = static_cast<int>((var->entBits() + 7) / 8);
+  }
+
+  uint32_t value() const {
+    if (!data_) return 0;
+    if (bytes_ == 1) return *static_cast<const uint8_t*>(data_);
+    if (bytes_ == 2) return *static_cast<const uint16_t*>(data_);
+    return *static_cast<const uint32_t*>(data_);
+  }
+
+ private:
+  const void* data_  = nullptr;
+  int         bytes_ = 0;
+};
+
+// Tile buffer hold after the end token (the end token leaving quad ordering
+// for the resolve and writeback unit, and that unit's buffer release), and
+// tags from shader request to retirement
+struct Occupancy {
+  Net tile_end_valid{"tile_end_valid"};
+  Net tile_end{"tile_end"};
+  Net buf_free_valid{"buf_free_valid"};
+  Net buf_free_id{"buf_free_id"};
+  Net retire_valid{"retire_valid"};
+
+  struct Sample {
+    uint64_t now;
+    int64_t  tags;
+    int64_t  shader;
+  };
+
+  std::map<uint32_t, uint64_t> ended;
+  std::vector<uint64_t>        holds;
+  std::vector<Sample>          samples;
+  uint64_t                     retired  = 0;
+  bool                         negative = false;
+
+  void clock(Harness& harness, uint64_t now) {
+    // Tile info packs op (3 bits) and seq (8 bits) below the buffer id
+    const int      buffer_lsb  = 11;
+    const uint32_t buffer_mask = build().small ? 3u : 1u;
+    if (tile_end_valid.value()) ended[(tile_end.value() >> buffer_lsb) & buffer_mask] = now;
+    if (buf_free_valid.value()) {
+      auto found = ended.find(buf_free_id.value());
+      if (found != ended.end()) {
+        holds.push_back(now - found->second);
+        ended.erase(found);
+      }
+    }
+    retired += __builtin_popcount(retire_valid.value());
+
+    int64_t issued = 0, shader = 0;
+    for (const auto& lane : harness.lanes) {
+      issued += static_cast<int64_t>(lane.requests());
+      shader += lane.in_flight();
+    }
+    int64_t tags = issued - static_cast<int64_t>(retired);
+    negative |= tags < 0;
+    samples.push_back({now, tags, shader});
+  }
+
+  // Mean and peak of one column over the clocks [first, last]
+  void statistics(uint64_t first, uint64_t last, int64_t Sample::*column, double& mean,
+                  int64_t& peak) const {
+    int64_t sum = 0, count = 0;
+    peak = 0;
+    for (const Sample& sample : samples) {
+      if (sample.now < first || sample.now > last) continue;
+      sum += sample.*column;
+      count++;
+      peak = std::max(peak, sample.*column);
+    }
+    mean = count ? static_cast<double>(sum) / static_cast<double>(count) : 0.0;
+  }
+};
+
+enum class Workload { PLAIN, RANDOM_DEPTH, SLOW_WRITES, DISCARD };
+
 // Far-to-near order under LESS keeps every quad alive in the early test
-bool throughput(TestContext& test, bool random_depth) {
+bool throughput(TestContext& test, Workload workload) {
   Harness& harness = test.harness;
   Random&  random  = harness.random;
+  bool random_depth = workload == Workload::RANDOM_DEPTH;
   quiet_memory(harness);
+  if (workload == Workload::SLOW_WRITES) {
+    harness.memory.config().write_latency_min = 200;
+    harness.memory.config().write_latency_max = 200;
+  }
   std::vector<Request> requests;
   record_requests(harness, requests);
+  Occupancy occupancy;
+  if (workload == Workload::PLAIN) {
+    harness.on_cycle = [&occupancy, &harness](uint64_t now) { occupancy.clock(harness, now); };
+  }
 
   uint32_t      side  = build().small ? 128 : 256;
   hy_ref::Frame frame = default_frame(side, side);
@@ -55,6 +165,7 @@ bool throughput(TestContext& test, bool random_depth) {
   state.depth_test  = true;
   state.depth_func  = 1;
   state.depth_write = true;
+  if (workload == Workload::DISCARD) state.shader_may_discard = true;
   frame.states[0] = hy_ref::encode_state(state);
   int      count = static_cast<int>(2.0 * side * side / 288.0);
   uint32_t step  = 0xE00000 / count;
@@ -71,6 +182,7 @@ bool throughput(TestContext& test, bool random_depth) {
   }
   close_packet(frame);
   bool good = run_frames(test, {frame}, 0.0, false);
+  harness.on_cycle = nullptr;
   if (requests.empty()) return false;
 
   uint64_t first = requests.front().cycle, last = requests.back().cycle;
@@ -80,15 +192,58 @@ bool throughput(TestContext& test, bool random_depth) {
   std::string note = format("%zu quads issued of %llu rasterized in the model, %llu clocks",
                             requests.size(), static_cast<unsigned long long>(expected.quads_rasterized),
                             static_cast<unsigned long long>(last - first + 1));
-  report(random_depth ? "quads/clock random depth" : "quads/clock", rate, "quads/clock", ">=",
-         target, rate >= target, note);
+  switch (workload) {
+    case Workload::SLOW_WRITES: figure("quads/clock write latency 200", rate, "quads/clock", note); break;
+    case Workload::DISCARD: figure("quads/clock discard", rate, "quads/clock", note); break;
+    default:
+      report(random_depth ? "quads/clock random depth" : "quads/clock", rate, "quads/clock", ">=",
+             target, rate >= target, note);
+      break;
+  }
+  if (workload != Workload::PLAIN) return good;
+
+  // Hold and occupancy of the main run
+  if (occupancy.holds.empty()) {
+    Log::error("measure", "no tile buffer was released after an end token");
+    return false;
+  }
+  uint64_t hold_sum = 0, hold_max = 0;
+  for (uint64_t hold : occupancy.holds) {
+    hold_sum += hold;
+    hold_max = std::max(hold_max, hold);
+  }
+  figure("buffer hold after end mean", static_cast<double>(hold_sum) / occupancy.holds.size(),
+         "clocks", format("maximum %llu, %zu tiles", static_cast<unsigned long long>(hold_max),
+                          occupancy.holds.size()));
+  double  mean;
+  int64_t peak;
+  occupancy.statistics(first, last, &Occupancy::Sample::tags, mean, peak);
+  figure("tags issued to retired mean", mean, "tags",
+         format("peak %lld of %d, from the first to the last request", static_cast<long long>(peak),
+                build().tags));
+  occupancy.statistics(first, last, &Occupancy::Sample::shader, mean, peak);
+  figure("shader in flight mean", mean, "quads",
+         format("peak %lld, requests issued minus responses accepted", static_cast<long long>(peak)));
+  if (occupancy.negative) {
+    Log::error("measure", "more quads retired than were issued, so tag occupancy is not measured");
+    good = false;
+  }
   return good;
 }
 
 }  // namespace
 
-bool measure_throughput(TestContext& test) { return throughput(test, false); }
-bool measure_throughput_random(TestContext& test) { return throughput(test, true); }
+bool measure_throughput(TestContext& test) { return throughput(test, Workload::PLAIN); }
+bool measure_throughput_random(TestContext& test) { return throughput(test, Workload::RANDOM_DEPTH); }
+
+const std::vector<TestEntry>& measure_tests() {
+  static const std::vector<TestEntry> list = {
+      {"throughput_slow_writes", [](TestContext& test) { return throughput(test, Workload::SLOW_WRITES); },
+       true},
+      {"throughput_discard", [](TestContext& test) { return throughput(test, Workload::DISCARD); }, true},
+  };
+  return list;
+}
 
 // Full layer of 8x8 cells and a nearer checkerboard layer: 1.5 in every tile
 bool measure_tile_gap(TestContext& test) {
@@ -191,8 +346,15 @@ bool measure_empty_entries(TestContext& test) {
     for (const auto& beat : entry.frame.beats) {
       if (!beat.no_triangle) by_seq.push_back(&beat);
     }
-    model_empty += entry.expected.empty_entries;
-    model_entries += entry.expected.tile_entries;
+    for (const auto& list : entry.expected.tile_lists) {
+      for (uint32_t seq : list.second) {
+        model_entries++;
+        if (!hy_ref::covers_any_sample(build().reference, desc, *by_seq[seq], list.first % 256,
+                                       list.first / 256)) {
+          model_empty++;
+        }
+      }
+    }
     for (uint64_t ty = 0; ty < tiles_y(desc); ty++) {
       for (uint64_t tx = 0; tx < tiles_x(desc); tx++) {
         uint64_t header = desc.tile_hdr_base + 8 * (256 * ty + tx);
@@ -211,11 +373,18 @@ bool measure_empty_entries(TestContext& test) {
     }
   }
   double share = entries ? 100.0 * static_cast<double>(empty) / static_cast<double>(entries) : 0;
-  std::string note = format("%llu of %llu decoded tile entries; the model lists %llu of %llu",
-                            static_cast<unsigned long long>(empty), static_cast<unsigned long long>(entries),
-                            static_cast<unsigned long long>(model_empty),
-                            static_cast<unsigned long long>(model_entries));
+  double model_share =
+      model_entries ? 100.0 * static_cast<double>(model_empty) / static_cast<double>(model_entries) : 0;
+  std::string note = format("%llu of %llu decoded tile entries",
+                            static_cast<unsigned long long>(empty), static_cast<unsigned long long>(entries));
   report("entries covering no sample", share, "percent", "<", 5, share < 5.0, note);
+  note = format("%llu of %llu tile entries in the model's lists",
+                static_cast<unsigned long long>(model_empty), static_cast<unsigned long long>(model_entries));
+  report("entries covering no sample model", model_share, "percent", "<", 5, model_share < 5.0, note);
+  if (empty != model_empty || entries != model_entries) {
+    Log::error("measure", "decoded tile entries differ from the model's lists");
+    good = false;
+  }
   return good && entries > 0;
 }
 

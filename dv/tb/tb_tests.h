@@ -34,6 +34,12 @@ extern std::string frame_files;
 // Directed cases of the design review record
 const std::vector<TestEntry>& review_tests();
 
+// Random frames at tile edges, large and sparse frames
+const std::vector<TestEntry>& random_tests();
+
+// Figures reported beside the targets
+const std::vector<TestEntry>& measure_tests();
+
 // ============================================================================
 // Shared generators
 // ============================================================================
