@@ -425,7 +425,7 @@ bool measure_binning(TestContext& test) {
   const hy_ref::Expected& expected = test.session.frames.back().expected;
   double bound = build().small ? 0.4 : 0.8;
   std::string note = format("%zu triangles, %llu tile entries; the write port bounds the top level "
-                            "near %.1f, the binner's own rate is not measured here",
+                            "near %.1f, the binner's own rate is measured by its unit testbench",
                             accepted.size(), static_cast<unsigned long long>(expected.tile_entries),
                             bound);
   report("binning triangles/clock", rate, "triangles/clock", ">=", 1, rate >= 1.0, note);
