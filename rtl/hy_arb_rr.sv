@@ -5,16 +5,16 @@
 // Priority moves past the winner only when the grant is taken, so a
 // requester that holds its request is served within N grants.
 module hy_arb_rr #(
-  parameter int N = 2
+    parameter int N = 2
 ) (
-  input  logic         i_clk,
-  input  logic         i_rst_n,
-  input  logic [N-1:0] i_req,
-  input  logic         i_take,
-  output logic [N-1:0] o_grant
+    input  logic         i_clk,
+    input  logic         i_rst_n,
+    input  logic [N-1:0] i_req,
+    input  logic         i_take,
+    output logic [N-1:0] o_grant
 );
 
-  logic [N-1:0] prio_r;
+  logic [  N-1:0] prio_r;
   logic [2*N-1:0] req_double;
   logic [2*N-1:0] grant_double;
 
@@ -55,8 +55,12 @@ module hy_arb_rr #(
   end
 
 `ifndef SYNTHESIS
+  logic one_grant;
+
+  assign one_grant = (o_grant & (o_grant - 1'b1)) == '0;
+
   property p_onehot_grant;
-    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_grant);
+    @(posedge i_clk) disable iff (!i_rst_n) one_grant;
   endproperty
   assert property (p_onehot_grant);
 

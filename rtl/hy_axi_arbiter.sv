@@ -5,56 +5,56 @@
 module hy_axi_arbiter
   import hy_pkg::*;
 (
-  input  logic                         i_clk,
-  input  logic                         i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // Clients
-  input  logic      [AXI_CLIENTS-1:0]  i_ar_valid,
-  output logic      [AXI_CLIENTS-1:0]  o_ar_ready,
-  input  hy_axi_a_t [AXI_CLIENTS-1:0]  i_ar,
-  output logic      [AXI_CLIENTS-1:0]  o_r_valid,
-  output hy_axi_r_t [AXI_CLIENTS-1:0]  o_r,
-  input  logic      [AXI_CLIENTS-1:0]  i_aw_valid,
-  output logic      [AXI_CLIENTS-1:0]  o_aw_ready,
-  input  hy_axi_a_t [AXI_CLIENTS-1:0]  i_aw,
-  input  logic      [AXI_CLIENTS-1:0]  i_w_valid,
-  output logic      [AXI_CLIENTS-1:0]  o_w_ready,
-  input  hy_axi_w_t [AXI_CLIENTS-1:0]  i_w,
-  output logic      [AXI_CLIENTS-1:0]  o_b_valid,
-  output hy_axi_b_t [AXI_CLIENTS-1:0]  o_b,
+    // Clients
+    input  logic      [AXI_CLIENTS-1:0] i_ar_valid,
+    output logic      [AXI_CLIENTS-1:0] o_ar_ready,
+    input  hy_axi_a_t [AXI_CLIENTS-1:0] i_ar,
+    output logic      [AXI_CLIENTS-1:0] o_r_valid,
+    output hy_axi_r_t [AXI_CLIENTS-1:0] o_r,
+    input  logic      [AXI_CLIENTS-1:0] i_aw_valid,
+    output logic      [AXI_CLIENTS-1:0] o_aw_ready,
+    input  hy_axi_a_t [AXI_CLIENTS-1:0] i_aw,
+    input  logic      [AXI_CLIENTS-1:0] i_w_valid,
+    output logic      [AXI_CLIENTS-1:0] o_w_ready,
+    input  hy_axi_w_t [AXI_CLIENTS-1:0] i_w,
+    output logic      [AXI_CLIENTS-1:0] o_b_valid,
+    output hy_axi_b_t [AXI_CLIENTS-1:0] o_b,
 
-  // AXI4 master
-  output logic                         o_axi_awvalid,
-  input  logic                         i_axi_awready,
-  output logic      [AXI_IDW-1:0]      o_axi_awid,
-  output logic      [AXI_AW-1:0]       o_axi_awaddr,
-  output logic      [7:0]              o_axi_awlen,
-  output logic      [2:0]              o_axi_awsize,
-  output logic      [1:0]              o_axi_awburst,
-  output logic                         o_axi_wvalid,
-  input  logic                         i_axi_wready,
-  output logic      [AXI_DW-1:0]       o_axi_wdata,
-  output logic      [AXI_STRBW-1:0]    o_axi_wstrb,
-  output logic                         o_axi_wlast,
-  input  logic                         i_axi_bvalid,
-  output logic                         o_axi_bready,
-  input  logic      [AXI_IDW-1:0]      i_axi_bid,
-  input  logic      [1:0]              i_axi_bresp,
-  output logic                         o_axi_arvalid,
-  input  logic                         i_axi_arready,
-  output logic      [AXI_IDW-1:0]      o_axi_arid,
-  output logic      [AXI_AW-1:0]       o_axi_araddr,
-  output logic      [7:0]              o_axi_arlen,
-  output logic      [2:0]              o_axi_arsize,
-  output logic      [1:0]              o_axi_arburst,
-  input  logic                         i_axi_rvalid,
-  output logic                         o_axi_rready,
-  input  logic      [AXI_IDW-1:0]      i_axi_rid,
-  input  logic      [AXI_DW-1:0]       i_axi_rdata,
-  input  logic      [1:0]              i_axi_rresp,
-  input  logic                         i_axi_rlast,
+    // AXI4 master
+    output logic                 o_axi_awvalid,
+    input  logic                 i_axi_awready,
+    output logic [  AXI_IDW-1:0] o_axi_awid,
+    output logic [   AXI_AW-1:0] o_axi_awaddr,
+    output logic [          7:0] o_axi_awlen,
+    output logic [          2:0] o_axi_awsize,
+    output logic [          1:0] o_axi_awburst,
+    output logic                 o_axi_wvalid,
+    input  logic                 i_axi_wready,
+    output logic [   AXI_DW-1:0] o_axi_wdata,
+    output logic [AXI_STRBW-1:0] o_axi_wstrb,
+    output logic                 o_axi_wlast,
+    input  logic                 i_axi_bvalid,
+    output logic                 o_axi_bready,
+    input  logic [  AXI_IDW-1:0] i_axi_bid,
+    input  logic [          1:0] i_axi_bresp,
+    output logic                 o_axi_arvalid,
+    input  logic                 i_axi_arready,
+    output logic [  AXI_IDW-1:0] o_axi_arid,
+    output logic [   AXI_AW-1:0] o_axi_araddr,
+    output logic [          7:0] o_axi_arlen,
+    output logic [          2:0] o_axi_arsize,
+    output logic [          1:0] o_axi_arburst,
+    input  logic                 i_axi_rvalid,
+    output logic                 o_axi_rready,
+    input  logic [  AXI_IDW-1:0] i_axi_rid,
+    input  logic [   AXI_DW-1:0] i_axi_rdata,
+    input  logic [          1:0] i_axi_rresp,
+    input  logic                 i_axi_rlast,
 
-  output hy_axi_events_t               o_events
+    output hy_axi_events_t o_events
 );
 
   // ==========================================================================
@@ -71,16 +71,16 @@ module hy_axi_arbiter
 
   localparam int RD_RESERVE[AXI_CLIENTS] = '{8, 16, 8};
   localparam int WR_RESERVE[AXI_CLIENTS] = '{8, 0, 8};
-  localparam int RD_SHARED               = AXI_MAX_RD - 8 - 16 - 8;
-  localparam int WR_SHARED               = AXI_MAX_WR - 8 - 0 - 8;
+  localparam int RD_SHARED = AXI_MAX_RD - 8 - 16 - 8;
+  localparam int WR_SHARED = AXI_MAX_WR - 8 - 0 - 8;
 
   localparam logic [AXI_IDW-1:0] CLIENT_ID[AXI_CLIENTS] = '{AXI_ID_LIST, AXI_ID_SCHED, AXI_ID_WB};
   localparam logic [1:0] BURST_INCR = 2'b01;
 
   logic [AXI_CLIENTS-1:0][RD_CNT_W-1:0] rd_count_r;
   logic [AXI_CLIENTS-1:0][WR_CNT_W-1:0] wr_count_r;
-  logic [RD_CNT_W-1:0]                  rd_shared_used;
-  logic [WR_CNT_W-1:0]                  wr_shared_used;
+  logic [   RD_CNT_W-1:0]               rd_shared_used;
+  logic [   WR_CNT_W-1:0]               wr_shared_used;
   logic [AXI_CLIENTS-1:0]               rd_allowed;
   logic [AXI_CLIENTS-1:0]               wr_allowed;
 
@@ -107,22 +107,22 @@ module hy_axi_arbiter
   // Read address
   // ==========================================================================
 
-  logic [AXI_CLIENTS-1:0] ar_grant;
-  logic                   ar_load;
-  logic                   ar_valid_r;
-  hy_axi_a_t              ar_r;
-  logic [AXI_IDW-1:0]     ar_id_r;
-  hy_axi_a_t              ar_sel;
-  logic [AXI_IDW-1:0]     ar_id_sel;
+  logic      [AXI_CLIENTS-1:0] ar_grant;
+  logic                        ar_load;
+  logic                        ar_valid_r;
+  hy_axi_a_t                   ar_r;
+  logic      [    AXI_IDW-1:0] ar_id_r;
+  hy_axi_a_t                   ar_sel;
+  logic      [    AXI_IDW-1:0] ar_id_sel;
 
   hy_arb_rr #(
-    .N (AXI_CLIENTS)
+      .N(AXI_CLIENTS)
   ) u_ar_arb (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_req   (i_ar_valid & rd_allowed),
-    .i_take  (ar_load),
-    .o_grant (ar_grant)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_req  (i_ar_valid & rd_allowed),
+      .i_take (ar_load),
+      .o_grant(ar_grant)
   );
 
   assign ar_load    = (!ar_valid_r || i_axi_arready) && (ar_grant != '0);
@@ -167,24 +167,24 @@ module hy_axi_arbiter
   // Write address
   // ==========================================================================
 
-  logic [AXI_CLIENTS-1:0] aw_grant;
-  logic                   aw_load;
-  logic                   aw_valid_r;
-  hy_axi_a_t              aw_r;
-  logic [CLIENT_W-1:0]    aw_client_r;
-  hy_axi_a_t              aw_sel;
-  logic [CLIENT_W-1:0]    aw_client_sel;
-  logic                   aw_fire;
-  logic                   worder_ready;
+  logic      [AXI_CLIENTS-1:0] aw_grant;
+  logic                        aw_load;
+  logic                        aw_valid_r;
+  hy_axi_a_t                   aw_r;
+  logic      [   CLIENT_W-1:0] aw_client_r;
+  hy_axi_a_t                   aw_sel;
+  logic      [   CLIENT_W-1:0] aw_client_sel;
+  logic                        aw_fire;
+  logic                        worder_ready;
 
   hy_arb_rr #(
-    .N (AXI_CLIENTS)
+      .N(AXI_CLIENTS)
   ) u_aw_arb (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_req   (i_aw_valid & wr_allowed),
-    .i_take  (aw_load),
-    .o_grant (aw_grant)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_req  (i_aw_valid & wr_allowed),
+      .i_take (aw_load),
+      .o_grant(aw_grant)
   );
 
   assign aw_fire    = aw_valid_r && i_axi_awready;
@@ -236,28 +236,28 @@ module hy_axi_arbiter
   // write budget bounds it and it is never full when an AW goes out.
   localparam int WORDER_CNT_W = $clog2(AXI_MAX_WR + 1);
 
-  logic                    worder_valid;
-  logic [CLIENT_W-1:0]     worder_client;
-  logic [WORDER_CNT_W-1:0] worder_count;
-  logic                    w_load;
-  logic                    w_valid_r;
-  hy_axi_w_t               w_r;
-  hy_axi_w_t               w_sel;
-  logic                    w_src_valid;
+  logic                         worder_valid;
+  logic      [    CLIENT_W-1:0] worder_client;
+  logic      [WORDER_CNT_W-1:0] worder_count;
+  logic                         w_load;
+  logic                         w_valid_r;
+  hy_axi_w_t                    w_r;
+  hy_axi_w_t                    w_sel;
+  logic                         w_src_valid;
 
   hy_fifo #(
-    .WIDTH (CLIENT_W),
-    .DEPTH (AXI_MAX_WR)
+      .WIDTH(CLIENT_W),
+      .DEPTH(AXI_MAX_WR)
   ) u_worder (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_valid (aw_fire),
-    .o_ready (worder_ready),
-    .i_data  (aw_client_r),
-    .o_valid (worder_valid),
-    .i_ready (w_load && w_sel.last),
-    .o_data  (worder_client),
-    .o_count (worder_count)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(aw_fire),
+      .o_ready(worder_ready),
+      .i_data (aw_client_r),
+      .o_valid(worder_valid),
+      .i_ready(w_load && w_sel.last),
+      .o_data (worder_client),
+      .o_count(worder_count)
   );
 
   assign w_src_valid = worder_valid && i_w_valid[worder_client];
@@ -294,13 +294,13 @@ module hy_axi_arbiter
   // Read data and write response routing
   // ==========================================================================
 
-  logic                   ready_r;
-  logic [AXI_CLIENTS-1:0] r_hit;
-  logic [AXI_CLIENTS-1:0] b_hit;
-  logic [AXI_CLIENTS-1:0] r_valid_r;
-  hy_axi_r_t              r_r;
-  logic [AXI_CLIENTS-1:0] b_valid_r;
-  hy_axi_b_t              b_r;
+  logic                        ready_r;
+  logic      [AXI_CLIENTS-1:0] r_hit;
+  logic      [AXI_CLIENTS-1:0] b_hit;
+  logic      [AXI_CLIENTS-1:0] r_valid_r;
+  hy_axi_r_t                   r_r;
+  logic      [AXI_CLIENTS-1:0] b_valid_r;
+  hy_axi_b_t                   b_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -438,6 +438,61 @@ module hy_axi_arbiter
     w_last_ok  = w_order_ok && (o_axi_wlast == (w_beat == aw_len_queue[0]));
   end
 
+  // Master port one clock back
+  logic                 ar_wait_r;
+  logic                 aw_wait_r;
+  logic                 w_wait_r;
+  logic                 w_fire_r;
+  logic                 b_fire_r;
+  logic [  AXI_IDW-1:0] ar_id_last_r;
+  logic [   AXI_AW-1:0] ar_addr_last_r;
+  logic [          7:0] ar_len_last_r;
+  logic [  AXI_IDW-1:0] aw_id_last_r;
+  logic [   AXI_AW-1:0] aw_addr_last_r;
+  logic [          7:0] aw_len_last_r;
+  logic [   AXI_DW-1:0] w_data_last_r;
+  logic [AXI_STRBW-1:0] w_strb_last_r;
+  logic                 wlast_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_wait_r <= 1'b0;
+      aw_wait_r <= 1'b0;
+      w_wait_r  <= 1'b0;
+      w_fire_r  <= 1'b0;
+      b_fire_r  <= 1'b0;
+    end else begin
+      ar_wait_r <= o_axi_arvalid && !i_axi_arready;
+      aw_wait_r <= o_axi_awvalid && !i_axi_awready;
+      w_wait_r  <= o_axi_wvalid && !i_axi_wready;
+      w_fire_r  <= o_axi_wvalid && i_axi_wready;
+      b_fire_r  <= i_axi_bvalid && o_axi_bready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ar_id_last_r   <= o_axi_arid;
+    ar_addr_last_r <= o_axi_araddr;
+    ar_len_last_r  <= o_axi_arlen;
+    aw_id_last_r   <= o_axi_awid;
+    aw_addr_last_r <= o_axi_awaddr;
+    aw_len_last_r  <= o_axi_awlen;
+    w_data_last_r  <= o_axi_wdata;
+    w_strb_last_r  <= o_axi_wstrb;
+    wlast_last_r   <= o_axi_wlast;
+  end
+
+  logic ar_held;
+  logic aw_held;
+  logic w_held;
+
+  assign ar_held = o_axi_arvalid && o_axi_arid == ar_id_last_r && o_axi_araddr == ar_addr_last_r
+                && o_axi_arlen == ar_len_last_r;
+  assign aw_held = o_axi_awvalid && o_axi_awid == aw_id_last_r && o_axi_awaddr == aw_addr_last_r
+                && o_axi_awlen == aw_len_last_r;
+  assign w_held  = o_axi_wvalid && o_axi_wdata == w_data_last_r && o_axi_wstrb == w_strb_last_r
+                && o_axi_wlast == wlast_last_r;
+
   property p_rd_total;
     @(posedge i_clk) disable iff (!i_rst_n) rd_total <= (RD_CNT_W + 2)'(AXI_MAX_RD);
   endproperty
@@ -490,13 +545,12 @@ module hy_axi_arbiter
   assert property (p_rd_err_on_beat);
 
   property p_wr_err_on_response;
-    @(posedge i_clk) disable iff (!i_rst_n) o_events.wr_err |-> $past(i_axi_bvalid && o_axi_bready);
+    @(posedge i_clk) disable iff (!i_rst_n) o_events.wr_err |-> b_fire_r;
   endproperty
   assert property (p_wr_err_on_response);
 
   property p_wr_beat_on_handshake;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      o_events.wr_beat |-> $past(o_axi_wvalid && i_axi_wready);
+    @(posedge i_clk) disable iff (!i_rst_n) o_events.wr_beat |-> w_fire_r;
   endproperty
   assert property (p_wr_beat_on_handshake);
 
@@ -506,37 +560,57 @@ module hy_axi_arbiter
   assert property (p_b_known_id);
 
   property p_r_outstanding;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      i_axi_rvalid |-> ((r_hit & rd_busy) != '0);
+    @(posedge i_clk) disable iff (!i_rst_n) i_axi_rvalid |-> ((r_hit & rd_busy) != '0);
   endproperty
   assert property (p_r_outstanding);
 
   property p_b_outstanding;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      i_axi_bvalid |-> ((b_hit & wr_busy) != '0);
+    @(posedge i_clk) disable iff (!i_rst_n) i_axi_bvalid |-> ((b_hit & wr_busy) != '0);
   endproperty
   assert property (p_b_outstanding);
 
   property p_ar_stable;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      (o_axi_arvalid && !i_axi_arready) |=> (o_axi_arvalid && $stable(o_axi_araddr)
-                                             && $stable(o_axi_arid) && $stable(o_axi_arlen));
+    @(posedge i_clk) disable iff (!i_rst_n) ar_wait_r |-> ar_held;
   endproperty
   assert property (p_ar_stable);
 
   property p_aw_stable;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      (o_axi_awvalid && !i_axi_awready) |=> (o_axi_awvalid && $stable(o_axi_awaddr)
-                                             && $stable(o_axi_awid) && $stable(o_axi_awlen));
+    @(posedge i_clk) disable iff (!i_rst_n) aw_wait_r |-> aw_held;
   endproperty
   assert property (p_aw_stable);
 
   property p_w_stable;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      (o_axi_wvalid && !i_axi_wready) |=> (o_axi_wvalid && $stable(o_axi_wdata)
-                                           && $stable(o_axi_wlast));
+    @(posedge i_clk) disable iff (!i_rst_n) w_wait_r |-> w_held;
   endproperty
   assert property (p_w_stable);
+
+  // Each returned beat and response goes to one client
+  logic r_one_client;
+  logic b_one_client;
+
+  assign r_one_client = (o_r_valid & (o_r_valid - 1'b1)) == '0;
+  assign b_one_client = (o_b_valid & (o_b_valid - 1'b1)) == '0;
+
+  property p_r_one_client;
+    @(posedge i_clk) disable iff (!i_rst_n) r_one_client;
+  endproperty
+  assert property (p_r_one_client);
+
+  property p_b_one_client;
+    @(posedge i_clk) disable iff (!i_rst_n) b_one_client;
+  endproperty
+  assert property (p_b_one_client);
+
+  // Client ready only to a requesting client
+  property p_ar_ready_requested;
+    @(posedge i_clk) disable iff (!i_rst_n) (o_ar_ready & ~i_ar_valid) == '0;
+  endproperty
+  assert property (p_ar_ready_requested);
+
+  property p_aw_ready_requested;
+    @(posedge i_clk) disable iff (!i_rst_n) (o_aw_ready & ~i_aw_valid) == '0;
+  endproperty
+  assert property (p_aw_ready_requested);
 
   property p_ar_aligned;
     @(posedge i_clk) disable iff (!i_rst_n)

@@ -5,59 +5,59 @@
 module hy_control
   import hy_pkg::*;
 (
-  input  logic                   i_clk,
-  input  logic                   i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // APB4
-  input  logic                   i_apb_psel,
-  input  logic                   i_apb_penable,
-  input  logic                   i_apb_pwrite,
-  input  logic [15:0]            i_apb_paddr,
-  input  logic [31:0]            i_apb_pwdata,
-  input  logic [3:0]             i_apb_pstrb,
-  input  logic [2:0]             i_apb_pprot,
-  output logic [31:0]            o_apb_prdata,
-  output logic                   o_apb_pready,
-  output logic                   o_apb_pslverr,
-  output logic                   o_irq,
+    // APB4
+    input  logic        i_apb_psel,
+    input  logic        i_apb_penable,
+    input  logic        i_apb_pwrite,
+    input  logic [15:0] i_apb_paddr,
+    input  logic [31:0] i_apb_pwdata,
+    input  logic [ 3:0] i_apb_pstrb,
+    input  logic [ 2:0] i_apb_pprot,
+    output logic [31:0] o_apb_prdata,
+    output logic        o_apb_pready,
+    output logic        o_apb_pslverr,
+    output logic        o_irq,
 
-  // Active frame
-  output hy_desc_t               o_desc,
-  output hy_state_table_t        o_state_table,
-  output logic                   o_frame_start,
+    // Active frame
+    output hy_desc_t        o_desc,
+    output hy_state_table_t o_state_table,
+    output logic            o_frame_start,
 
-  // Pass sequencing
-  output logic                   o_bin_en,
-  input  logic                   i_bin_done,
-  output logic                   o_bin_resume,
-  input  logic                   i_lm_exhausted,
-  output logic                   o_flush_req,
-  input  logic                   i_flush_done,
-  output logic                   o_pass_reset,
-  input  logic                   i_pass_reset_done,
-  output logic                   o_pass_start,
-  output logic                   o_pass_final,
-  input  logic                   i_pass_done,
+    // Pass sequencing
+    output logic o_bin_en,
+    input  logic i_bin_done,
+    output logic o_bin_resume,
+    input  logic i_lm_exhausted,
+    output logic o_flush_req,
+    input  logic i_flush_done,
+    output logic o_pass_reset,
+    input  logic i_pass_reset_done,
+    output logic o_pass_start,
+    output logic o_pass_final,
+    input  logic i_pass_done,
 
-  // Unit events
-  input  hy_bin_events_t         i_bin_events,
-  input  hy_lm_events_t          i_lm_events,
-  input  hy_raster_events_t      i_raster_events,
-  input  hy_axi_events_t         i_axi_events,
-  input  logic                   i_chain_err,
-  input  logic                   i_shd_rsp_err,
+    // Unit events
+    input hy_bin_events_t    i_bin_events,
+    input hy_lm_events_t     i_lm_events,
+    input hy_raster_events_t i_raster_events,
+    input hy_axi_events_t    i_axi_events,
+    input logic              i_chain_err,
+    input logic              i_shd_rsp_err,
 
-  // Pipeline taps for the counters
-  input  logic [LANES-1:0]       i_early_valid,
-  input  logic                   i_early_ready,
-  input  hy_tquad_t [LANES-1:0]  i_early,
-  input  logic [LANES-1:0]       i_late_valid,
-  input  logic                   i_late_ready,
-  input  hy_ready_t [LANES-1:0]  i_late,
-  input  logic [LANES-1:0]       i_shd_req_valid,
-  input  logic [LANES-1:0]       i_shd_req_ready,
-  input  logic [LANES-1:0]       i_retire_valid,
-  input  logic                   i_tile_done
+    // Pipeline taps for the counters
+    input logic      [LANES-1:0] i_early_valid,
+    input logic                  i_early_ready,
+    input hy_tquad_t [LANES-1:0] i_early,
+    input logic      [LANES-1:0] i_late_valid,
+    input logic                  i_late_ready,
+    input hy_ready_t [LANES-1:0] i_late,
+    input logic      [LANES-1:0] i_shd_req_valid,
+    input logic      [LANES-1:0] i_shd_req_ready,
+    input logic      [LANES-1:0] i_retire_valid,
+    input logic                  i_tile_done
 );
 
   // ==========================================================================
@@ -66,151 +66,71 @@ module hy_control
 
   localparam logic [31:0] ID_VALUE = 32'h4859_5442;
 
-  localparam logic [15:0] ADDR_ID          = 16'h0000;
-  localparam logic [15:0] ADDR_VERSION     = 16'h0004;
-  localparam logic [15:0] ADDR_CTRL        = 16'h0008;
-  localparam logic [15:0] ADDR_STATUS      = 16'h000C;
-  localparam logic [15:0] ADDR_IRQ_STATUS  = 16'h0010;
-  localparam logic [15:0] ADDR_IRQ_ENABLE  = 16'h0014;
-  localparam logic [15:0] ADDR_ERR_STATUS  = 16'h0018;
-  localparam logic [15:0] ADDR_FRAME_PUSH  = 16'h001C;
+  localparam logic [15:0] ADDR_ID = 16'h0000;
+  localparam logic [15:0] ADDR_VERSION = 16'h0004;
+  localparam logic [15:0] ADDR_CTRL = 16'h0008;
+  localparam logic [15:0] ADDR_STATUS = 16'h000C;
+  localparam logic [15:0] ADDR_IRQ_STATUS = 16'h0010;
+  localparam logic [15:0] ADDR_IRQ_ENABLE = 16'h0014;
+  localparam logic [15:0] ADDR_ERR_STATUS = 16'h0018;
+  localparam logic [15:0] ADDR_FRAME_PUSH = 16'h001C;
   localparam logic [15:0] ADDR_FRAMES_DONE = 16'h0020;
   localparam logic [15:0] ADDR_STAGE_FIRST = 16'h0040;
-  localparam logic [15:0] ADDR_STAGE_LAST  = 16'h0084;
-  localparam logic [15:0] ADDR_CNT_FIRST   = 16'h0100;
-  localparam logic [15:0] ADDR_CNT_LAST    = 16'h018C;
+  localparam logic [15:0] ADDR_STAGE_LAST = 16'h0084;
+  localparam logic [15:0] ADDR_CNT_FIRST = 16'h0100;
+  localparam logic [15:0] ADDR_CNT_LAST = 16'h018C;
   localparam logic [15:0] ADDR_STATE_FIRST = 16'h1000;
-  localparam logic [15:0] ADDR_STATE_LAST  = 16'h17FC;
-
-  // Descriptor staging registers, by word index from 0x040
-  localparam int STAGE_REGS = 18;
-
-  localparam int REG_RT_SIZE       = 0;
-  localparam int REG_FORMAT        = 1;
-  localparam int REG_COLOR_LO      = 2;
-  localparam int REG_COLOR_HI      = 3;
-  localparam int REG_COLOR_STRIDE  = 4;
-  localparam int REG_DS_LO         = 5;
-  localparam int REG_DS_HI         = 6;
-  localparam int REG_SPILL_LO      = 7;
-  localparam int REG_SPILL_HI      = 8;
-  localparam int REG_HEAP_LO       = 9;
-  localparam int REG_HEAP_HI       = 10;
-  localparam int REG_HEAP_SIZE     = 11;
-  localparam int REG_TILE_HDR_LO   = 12;
-  localparam int REG_TILE_HDR_HI   = 13;
-  localparam int REG_GROUP_HDR_LO  = 14;
-  localparam int REG_GROUP_HDR_HI  = 15;
-  localparam int REG_CLEAR_COLOR   = 16;
-  localparam int REG_CLEAR_DS      = 17;
-
-  localparam logic [31:0] STAGE_MASK[STAGE_REGS] = '{
-    32'h3FFF_3FFF, 32'h0000_0003, 32'hFFFF_FFFF, 32'h0000_00FF, 32'hFFFF_FFFF,
-    32'hFFFF_FFFF, 32'h0000_00FF, 32'hFFFF_FFFF, 32'h0000_00FF, 32'hFFFF_FFFF,
-    32'h0000_00FF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'h0000_00FF, 32'hFFFF_FFFF,
-    32'h0000_00FF, 32'hFFFF_FFFF, 32'hFFFF_FFFF
-  };
+  localparam logic [15:0] ADDR_STATE_LAST = 16'h17FC;
 
   // Bits of IRQ_STATUS and ERR_STATUS
   localparam int IRQ_FRAME_DONE = 0;
-  localparam int IRQ_ERROR      = 1;
-  localparam int IRQ_BITS       = 2;
+  localparam int IRQ_ERROR = 1;
+  localparam int IRQ_BITS = 2;
 
-  localparam int ERR_AXI_READ   = 0;
-  localparam int ERR_AXI_WRITE  = 1;
+  localparam int ERR_AXI_READ = 0;
+  localparam int ERR_AXI_WRITE = 1;
   localparam int ERR_LIST_CHAIN = 2;
   localparam int ERR_SHADER_RSP = 3;
-  localparam int ERR_MALFORMED  = 4;
-  localparam int ERR_PUSH       = 5;
-  localparam int ERR_BITS       = 6;
+  localparam int ERR_MALFORMED = 4;
+  localparam int ERR_PUSH = 5;
+  localparam int ERR_BITS = 6;
 
-  localparam int COUNTERS  = 18;
+  localparam int COUNTERS = 18;
   localparam int CNT_INC_W = 3;
 
   localparam int QUEUE_SLOTS = 4;
-  localparam int SLOT_W      = $clog2(QUEUE_SLOTS);
-  localparam int LEVEL_W     = $clog2(QUEUE_SLOTS + 1);
+  localparam int SLOT_W = $clog2(QUEUE_SLOTS);
+  localparam int LEVEL_W = $clog2(QUEUE_SLOTS + 1);
 
   // ==========================================================================
   // State
   // ==========================================================================
 
-  logic [STAGE_REGS-1:0][31:0] stage_r;
-  logic                        freeze_r;
-  logic [IRQ_BITS-1:0]         irq_status_r;
-  logic [IRQ_BITS-1:0]         irq_enable_r;
-  logic [ERR_BITS-1:0]         err_status_r;
-  logic [31:0]                 frames_done_r;
+  logic                     freeze_r;
+  logic      [IRQ_BITS-1:0] irq_status_r;
+  logic      [IRQ_BITS-1:0] irq_enable_r;
+  logic      [ERR_BITS-1:0] err_status_r;
+  logic      [        31:0] frames_done_r;
 
-  hy_phase_e                   phase_r;
-  logic                        partial_r;
-  logic                        final_r;
-  logic                        resume_r;
-  logic [SLOT_W-1:0]           head_r;
-  logic [LEVEL_W-1:0]          level_r;
-  hy_desc_t                    slot_desc_r[QUEUE_SLOTS];
-  hy_desc_t                    desc_r;
-  logic                        desc_ok_r;
+  hy_phase_e                phase;
+  logic                     partial;
+  logic                     final_pass;
+  logic      [  SLOT_W-1:0] head_r;
+  logic      [ LEVEL_W-1:0] level_r;
+  hy_desc_t                 slot_desc_r   [QUEUE_SLOTS];
+  hy_desc_t                 desc_r;
+  hy_desc_t                 stage_desc;
+  logic                     desc_ok;
+  logic      [        31:0] stage_rdata;
 
-  logic                        frame_done;
-  logic                        push_done;
-  logic                        load_done;
-  logic                        load_start;
-  logic                        push_accept;
-  logic                        push_refuse;
-  logic [ERR_BITS-1:0]         err_set;
-  logic                        counter_clear;
-
-  // ==========================================================================
-  // Staged descriptor and its check
-  // ==========================================================================
-
-  hy_desc_t stage_desc;
-
-  function automatic logic [AXI_AW-1:0] stage_addr(logic [31:0] lo, logic [AXI_AW-33:0] hi);
-    return {hi, lo};
-  endfunction
-
-  always_comb begin
-    stage_desc.width          = stage_r[REG_RT_SIZE][RT_DIM_W-1:0];
-    stage_desc.height         = stage_r[REG_RT_SIZE][16+:RT_DIM_W];
-    stage_desc.fmt_rgb10a2    = stage_r[REG_FORMAT][0];
-    stage_desc.store_ds       = stage_r[REG_FORMAT][1];
-    stage_desc.color_base     = stage_addr(stage_r[REG_COLOR_LO], stage_r[REG_COLOR_HI][AXI_AW-33:0]);
-    stage_desc.color_stride   = stage_r[REG_COLOR_STRIDE];
-    stage_desc.ds_base        = stage_addr(stage_r[REG_DS_LO], stage_r[REG_DS_HI][AXI_AW-33:0]);
-    stage_desc.spill_base     = stage_addr(stage_r[REG_SPILL_LO], stage_r[REG_SPILL_HI][AXI_AW-33:0]);
-    stage_desc.heap_base      = stage_addr(stage_r[REG_HEAP_LO], stage_r[REG_HEAP_HI][AXI_AW-33:0]);
-    stage_desc.heap_size      = stage_r[REG_HEAP_SIZE];
-    stage_desc.tile_hdr_base  = stage_addr(stage_r[REG_TILE_HDR_LO], stage_r[REG_TILE_HDR_HI][AXI_AW-33:0]);
-    stage_desc.group_hdr_base = stage_addr(stage_r[REG_GROUP_HDR_LO], stage_r[REG_GROUP_HDR_HI][AXI_AW-33:0]);
-    stage_desc.clear_color    = stage_r[REG_CLEAR_COLOR];
-    stage_desc.clear_depth    = stage_r[REG_CLEAR_DS][DEPTH_W-1:0];
-    stage_desc.clear_stencil  = stage_r[REG_CLEAR_DS][DEPTH_W+:STENCIL_W];
-  end
-
-  // Registered one clock after the staging write, which the APB setup
-  // phase of the next access always covers
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      desc_ok_r <= 1'b0;
-    end else begin
-      desc_ok_r <= (stage_desc.width != '0)
-                && ({18'd0, stage_desc.width} <= 32'(MAX_RT_PX))
-                && (stage_desc.height != '0)
-                && ({18'd0, stage_desc.height} <= 32'(MAX_RT_PX))
-                && (stage_desc.color_base[5:0] == '0)
-                && (stage_desc.ds_base[5:0] == '0)
-                && (stage_desc.spill_base[5:0] == '0)
-                && (stage_desc.heap_base[5:0] == '0)
-                && (stage_desc.tile_hdr_base[5:0] == '0)
-                && (stage_desc.group_hdr_base[5:0] == '0)
-                && (stage_desc.color_stride[5:0] == '0)
-                && (stage_desc.color_stride >= {16'd0, stage_desc.width, 2'b00})
-                && (stage_desc.heap_size[5:0] == '0)
-                && (stage_desc.heap_size >= 32'(HEAP_MIN_BYTES));
-    end
-  end
+  logic                     frame_done;
+  logic                     push_done;
+  logic                     load_done;
+  logic                     load_start;
+  logic                     push_accept;
+  logic                     push_refuse;
+  logic      [ERR_BITS-1:0] err_set;
+  logic                     counter_clear;
 
   // ==========================================================================
   // APB access
@@ -222,28 +142,28 @@ module hy_control
     APB_PUSH  = 2'd2
   } apb_state_e;
 
-  apb_state_e          apb_state_r;
-  logic                pready_r;
-  logic                pslverr_r;
-  logic [31:0]         prdata_r;
-  logic                access;
-  logic [15:0]         addr;
-  logic                hit_stage;
-  logic                hit_counter;
-  logic                hit_state;
-  logic [4:0]          stage_index;
-  logic [31:0]         strb_mask;
-  logic                mapped;
-  logic                read_only;
-  logic [31:0]         rd_value;
-  logic                wr_en;
-  logic                state_rd;
-  logic                state_wr;
-  logic                state_done;
-  logic [31:0]         state_rdata;
-  logic                push_req;
-  logic [31:0]         counter_data;
-  logic [LEVEL_W-1:0]  slot_free;
+  apb_state_e               apb_state_r;
+  logic                     pready_r;
+  logic                     pslverr_r;
+  logic       [       31:0] prdata_r;
+  logic                     access;
+  logic       [       15:0] addr;
+  logic                     hit_stage;
+  logic                     hit_counter;
+  logic                     hit_state;
+  logic       [        4:0] stage_index;
+  logic       [       31:0] strb_mask;
+  logic                     mapped;
+  logic                     read_only;
+  logic       [       31:0] rd_value;
+  logic                     wr_en;
+  logic                     state_rd;
+  logic                     state_wr;
+  logic                     state_done;
+  logic       [       31:0] state_rdata;
+  logic                     push_req;
+  logic       [       31:0] counter_data;
+  logic       [LEVEL_W-1:0] slot_free;
 
   assign access      = i_apb_psel && i_apb_penable && !pready_r && (apb_state_r == APB_IDLE);
   assign addr        = i_apb_paddr;
@@ -265,7 +185,7 @@ module hy_control
     if (addr[1:0] != 2'b00) begin
       mapped = 1'b0;
     end else if (hit_stage) begin
-      rd_value = stage_r[stage_index];
+      rd_value = stage_rdata;
     end else if (hit_counter) begin
       read_only = 1'b1;
       rd_value  = counter_data;
@@ -281,20 +201,20 @@ module hy_control
           read_only = 1'b1;
           rd_value  = {8'(TILE_PX), 7'd0, SMALL_BUILD, 8'(VERSION_MAJOR), 8'(VERSION_MINOR)};
         end
-        ADDR_CTRL:        rd_value = {30'd0, freeze_r, 1'b0};
+        ADDR_CTRL:       rd_value = {30'd0, freeze_r, 1'b0};
         ADDR_STATUS: begin
           read_only = 1'b1;
-          rd_value  = {24'd0, partial_r, 3'(level_r), phase_r, (phase_r != PHASE_IDLE) || (level_r != '0)};
+          rd_value = {24'd0, partial, 3'(level_r), phase, (phase != PHASE_IDLE) || (level_r != '0)};
         end
-        ADDR_IRQ_STATUS:  rd_value = 32'(irq_status_r);
-        ADDR_IRQ_ENABLE:  rd_value = 32'(irq_enable_r);
-        ADDR_ERR_STATUS:  rd_value = 32'(err_status_r);
-        ADDR_FRAME_PUSH:  rd_value = '0;
+        ADDR_IRQ_STATUS: rd_value = 32'(irq_status_r);
+        ADDR_IRQ_ENABLE: rd_value = 32'(irq_enable_r);
+        ADDR_ERR_STATUS: rd_value = 32'(err_status_r);
+        ADDR_FRAME_PUSH: rd_value = '0;
         ADDR_FRAMES_DONE: begin
           read_only = 1'b1;
           rd_value  = frames_done_r;
         end
-        default:          mapped = 1'b0;
+        default:         mapped = 1'b0;
       endcase
     end
   end
@@ -304,7 +224,7 @@ module hy_control
   assign state_wr    = wr_en && hit_state;
   assign push_req    = wr_en && (addr == ADDR_FRAME_PUSH) && i_apb_pwdata[0] && i_apb_pstrb[0];
   assign slot_free   = LEVEL_W'(QUEUE_SLOTS) - level_r;
-  assign push_accept = push_req && desc_ok_r && (slot_free != '0);
+  assign push_accept = push_req && desc_ok && (slot_free != '0);
   assign push_refuse = push_req && !push_accept;
 
   always_ff @(posedge i_clk) begin
@@ -360,6 +280,22 @@ module hy_control
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
+  // Descriptor staging
+  // ==========================================================================
+
+  hy_control_stage u_stage (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_wr       (wr_en && hit_stage),
+      .i_index    (stage_index),
+      .i_wdata    (i_apb_pwdata),
+      .i_strb_mask(strb_mask),
+      .o_rdata    (stage_rdata),
+      .o_desc     (stage_desc),
+      .o_desc_ok  (desc_ok)
+  );
+
+  // ==========================================================================
   // Register writes
   // ==========================================================================
 
@@ -367,14 +303,9 @@ module hy_control
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      stage_r      <= '0;
       freeze_r     <= 1'b0;
       irq_enable_r <= '0;
     end else if (wr_en) begin
-      if (hit_stage) begin
-        stage_r[stage_index] <= (stage_r[stage_index] & ~(strb_mask & STAGE_MASK[stage_index]))
-                              | (i_apb_pwdata & strb_mask & STAGE_MASK[stage_index]);
-      end
       if (addr == ADDR_CTRL && i_apb_pstrb[0]) begin
         freeze_r <= i_apb_pwdata[1];
       end
@@ -404,9 +335,9 @@ module hy_control
                 ? i_apb_pwdata[ERR_BITS-1:0] : '0;
       irq_clear = (wr_en && addr == ADDR_IRQ_STATUS && i_apb_pstrb[0])
                 ? i_apb_pwdata[IRQ_BITS-1:0] : '0;
-      irq_set                 = '0;
+      irq_set = '0;
       irq_set[IRQ_FRAME_DONE] = frame_done;
-      irq_set[IRQ_ERROR]      = (err_set != '0);
+      irq_set[IRQ_ERROR] = (err_set != '0);
       err_status_r <= (err_status_r & ~err_clear) | err_set;
       irq_status_r <= (irq_status_r & ~irq_clear) | irq_set;
     end
@@ -443,110 +374,55 @@ module hy_control
   end
 
   hy_control_queue #(
-    .SLOTS (QUEUE_SLOTS)
+      .SLOTS(QUEUE_SLOTS)
   ) u_queue (
-    .i_clk         (i_clk),
-    .i_rst_n       (i_rst_n),
-    .i_stage_rd    (state_rd),
-    .i_stage_wr    (state_wr),
-    .i_stage_index (addr[10:5]),
-    .i_stage_word  (addr[4:2]),
-    .i_stage_wdata (i_apb_pwdata),
-    .i_stage_strb  (i_apb_pstrb),
-    .o_stage_done  (state_done),
-    .o_stage_rdata (state_rdata),
-    .i_push        (access && push_accept),
-    .i_push_slot   (tail_slot),
-    .o_push_done   (push_done),
-    .i_load        (load_start),
-    .i_load_slot   (head_r),
-    .o_load_done   (load_done),
-    .o_state_table (o_state_table)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_stage_rd   (state_rd),
+      .i_stage_wr   (state_wr),
+      .i_stage_index(addr[10:5]),
+      .i_stage_word (addr[4:2]),
+      .i_stage_wdata(i_apb_pwdata),
+      .i_stage_strb (i_apb_pstrb),
+      .o_stage_done (state_done),
+      .o_stage_rdata(state_rdata),
+      .i_push       (access && push_accept),
+      .i_push_slot  (tail_slot),
+      .o_push_done  (push_done),
+      .i_load       (load_start),
+      .i_load_slot  (head_r),
+      .o_load_done  (load_done),
+      .o_state_table(o_state_table)
   );
 
   // ==========================================================================
   // Frame and pass sequencing
   // ==========================================================================
 
-  logic frame_start_r;
-  logic pass_reset_r;
-  logic bin_resume_r;
-  logic flush_req_r;
-  logic pass_start_r;
+  logic pass_start;
 
-  assign load_start = (phase_r == PHASE_IDLE) && (level_r != '0);
-  assign frame_done = (phase_r == PHASE_RENDER) && i_pass_done && final_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      phase_r       <= PHASE_IDLE;
-      partial_r     <= 1'b0;
-      final_r       <= 1'b0;
-      resume_r      <= 1'b0;
-      frame_start_r <= 1'b0;
-      pass_reset_r  <= 1'b0;
-      bin_resume_r  <= 1'b0;
-      flush_req_r   <= 1'b0;
-      pass_start_r  <= 1'b0;
-    end else begin
-      frame_start_r <= 1'b0;
-      pass_reset_r  <= 1'b0;
-      bin_resume_r  <= 1'b0;
-      flush_req_r   <= 1'b0;
-      pass_start_r  <= 1'b0;
-      case (phase_r)
-        PHASE_IDLE: begin
-          if (load_start) begin
-            phase_r   <= PHASE_LOAD;
-            partial_r <= 1'b0;
-            resume_r  <= 1'b0;
-          end
-        end
-        PHASE_LOAD: begin
-          if (load_done) begin
-            phase_r       <= PHASE_RESET;
-            frame_start_r <= 1'b1;
-            pass_reset_r  <= 1'b1;
-          end
-        end
-        PHASE_RESET: begin
-          if (i_pass_reset_done) begin
-            phase_r      <= PHASE_BIN;
-            bin_resume_r <= resume_r;
-            resume_r     <= 1'b0;
-          end
-        end
-        PHASE_BIN: begin
-          if (i_lm_exhausted || i_bin_done) begin
-            phase_r     <= PHASE_FLUSH;
-            flush_req_r <= 1'b1;
-            final_r     <= !i_lm_exhausted;
-          end
-        end
-        PHASE_FLUSH: begin
-          if (i_flush_done) begin
-            phase_r      <= PHASE_RENDER;
-            pass_start_r <= 1'b1;
-            if (!final_r) begin
-              partial_r <= 1'b1;
-            end
-          end
-        end
-        PHASE_RENDER: begin
-          if (i_pass_done) begin
-            if (final_r) begin
-              phase_r <= PHASE_IDLE;
-            end else begin
-              phase_r      <= PHASE_RESET;
-              pass_reset_r <= 1'b1;
-              resume_r     <= 1'b1;
-            end
-          end
-        end
-        default: phase_r <= PHASE_IDLE;
-      endcase
-    end
-  end
+  hy_control_seq u_seq (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_frame_queued   (level_r != '0),
+      .i_load_done      (load_done),
+      .o_load_start     (load_start),
+      .o_frame_done     (frame_done),
+      .o_phase          (phase),
+      .o_partial        (partial),
+      .o_final          (final_pass),
+      .o_frame_start    (o_frame_start),
+      .o_bin_en         (o_bin_en),
+      .i_bin_done       (i_bin_done),
+      .o_bin_resume     (o_bin_resume),
+      .i_lm_exhausted   (i_lm_exhausted),
+      .o_flush_req      (o_flush_req),
+      .i_flush_done     (i_flush_done),
+      .o_pass_reset     (o_pass_reset),
+      .i_pass_reset_done(i_pass_reset_done),
+      .o_pass_start     (pass_start),
+      .i_pass_done      (i_pass_done)
+  );
 
   always_ff @(posedge i_clk) begin
     if (load_start) begin
@@ -554,14 +430,9 @@ module hy_control
     end
   end
 
-  assign o_desc        = desc_r;
-  assign o_frame_start = frame_start_r;
-  assign o_pass_reset  = pass_reset_r;
-  assign o_bin_resume  = bin_resume_r;
-  assign o_bin_en      = (phase_r == PHASE_BIN);
-  assign o_flush_req   = flush_req_r;
-  assign o_pass_start  = pass_start_r;
-  assign o_pass_final  = final_r;
+  assign o_desc       = desc_r;
+  assign o_pass_start = pass_start;
+  assign o_pass_final = final_pass;
 
   // ==========================================================================
   // Performance counters
@@ -576,35 +447,35 @@ module hy_control
   end
 
   hy_control_counters #(
-    .COUNTERS (COUNTERS),
-    .INC_W    (CNT_INC_W)
+      .COUNTERS(COUNTERS),
+      .INC_W   (CNT_INC_W)
   ) u_counters (
-    .i_clk            (i_clk),
-    .i_rst_n          (i_rst_n),
-    .i_frame_active   (phase_r != PHASE_IDLE),
-    .i_partial_start  (pass_start_r && !final_r),
-    .i_bin_events     (i_bin_events),
-    .i_lm_events      (i_lm_events),
-    .i_raster_events  (i_raster_events),
-    .i_axi_rd_beat    (i_axi_events.rd_beat),
-    .i_axi_wr_beat    (i_axi_events.wr_beat),
-    .i_early_valid    (i_early_valid),
-    .i_early_ready    (i_early_ready),
-    .i_early          (i_early),
-    .i_late_valid     (i_late_valid),
-    .i_late_ready     (i_late_ready),
-    .i_late           (i_late),
-    .i_may_discard    (may_discard),
-    .i_shd_req_valid  (i_shd_req_valid),
-    .i_shd_req_ready  (i_shd_req_ready),
-    .i_retire_valid   (i_retire_valid),
-    .i_tile_done      (i_tile_done),
-    .i_clear          (counter_clear),
-    .i_freeze         (freeze_r),
-    .i_rd             (access && !i_apb_pwrite && hit_counter && (addr[1:0] == 2'b00)),
-    .i_rd_index       (5'((addr - ADDR_CNT_FIRST) >> 3)),
-    .i_rd_hi          (addr[2]),
-    .o_rd_data        (counter_data)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_frame_active (phase != PHASE_IDLE),
+      .i_partial_start(pass_start && !final_pass),
+      .i_bin_events   (i_bin_events),
+      .i_lm_events    (i_lm_events),
+      .i_raster_events(i_raster_events),
+      .i_axi_rd_beat  (i_axi_events.rd_beat),
+      .i_axi_wr_beat  (i_axi_events.wr_beat),
+      .i_early_valid  (i_early_valid),
+      .i_early_ready  (i_early_ready),
+      .i_early        (i_early),
+      .i_late_valid   (i_late_valid),
+      .i_late_ready   (i_late_ready),
+      .i_late         (i_late),
+      .i_may_discard  (may_discard),
+      .i_shd_req_valid(i_shd_req_valid),
+      .i_shd_req_ready(i_shd_req_ready),
+      .i_retire_valid (i_retire_valid),
+      .i_tile_done    (i_tile_done),
+      .i_clear        (counter_clear),
+      .i_freeze       (freeze_r),
+      .i_rd           (access && !i_apb_pwrite && hit_counter && (addr[1:0] == 2'b00)),
+      .i_rd_index     (5'((addr - ADDR_CNT_FIRST) >> 3)),
+      .i_rd_hi        (addr[2]),
+      .o_rd_data      (counter_data)
   );
 
 `ifndef SYNTHESIS
@@ -632,32 +503,29 @@ module hy_control
   endproperty
   assert property (p_pready_in_access);
 
-  property p_pass_done_in_render;
-    @(posedge i_clk) disable iff (!i_rst_n) i_pass_done |-> (phase_r == PHASE_RENDER);
-  endproperty
-  assert property (p_pass_done_in_render);
-
-  property p_flush_done_in_flush;
-    @(posedge i_clk) disable iff (!i_rst_n) i_flush_done |-> (phase_r == PHASE_FLUSH);
-  endproperty
-  assert property (p_flush_done_in_flush);
-
-  property p_reset_done_in_reset;
-    @(posedge i_clk) disable iff (!i_rst_n) i_pass_reset_done |-> (phase_r == PHASE_RESET);
-  endproperty
-  assert property (p_reset_done_in_reset);
-
   property p_push_time;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      (access && push_accept) |-> ##[1:80] push_done;
+    @(posedge i_clk) disable iff (!i_rst_n) (access && push_accept) |-> ##[1:80] push_done;
   endproperty
   assert property (p_push_time);
 
+  // The active descriptor holds from the first pass reset to the frame end
+  logic     desc_used_r;
+  hy_desc_t desc_last_r;
+
+  always_ff @(posedge i_clk) begin
+    desc_used_r <= i_rst_n && (phase inside {PHASE_RESET, PHASE_BIN, PHASE_FLUSH, PHASE_RENDER});
+    desc_last_r <= desc_r;
+  end
+
   property p_desc_stable;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      (phase_r inside {PHASE_RESET, PHASE_BIN, PHASE_FLUSH, PHASE_RENDER}) |=> $stable(desc_r);
+    @(posedge i_clk) disable iff (!i_rst_n) desc_used_r |-> desc_r == desc_last_r;
   endproperty
   assert property (p_desc_stable);
+
+  property p_pslverr_with_pready;
+    @(posedge i_clk) disable iff (!i_rst_n) o_apb_pslverr |-> o_apb_pready;
+  endproperty
+  assert property (p_pslverr_with_pready);
 `endif
 
 endmodule

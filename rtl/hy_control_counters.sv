@@ -5,73 +5,73 @@
 module hy_control_counters
   import hy_pkg::*;
 #(
-  parameter  int COUNTERS = 18,
-  parameter  int INC_W    = 3,
-  localparam int INDEX_W  = $clog2(COUNTERS)
+    parameter  int COUNTERS = 18,
+    parameter  int INC_W    = 3,
+    localparam int INDEX_W  = $clog2(COUNTERS)
 ) (
-  input  logic                      i_clk,
-  input  logic                      i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // Control's own events
-  input  logic                      i_frame_active,
-  input  logic                      i_partial_start,
+    // Control's own events
+    input logic i_frame_active,
+    input logic i_partial_start,
 
-  // Unit events
-  input  hy_bin_events_t            i_bin_events,
-  input  hy_lm_events_t             i_lm_events,
-  input  hy_raster_events_t         i_raster_events,
-  input  logic                      i_axi_rd_beat,
-  input  logic                      i_axi_wr_beat,
+    // Unit events
+    input hy_bin_events_t    i_bin_events,
+    input hy_lm_events_t     i_lm_events,
+    input hy_raster_events_t i_raster_events,
+    input logic              i_axi_rd_beat,
+    input logic              i_axi_wr_beat,
 
-  // Pipeline taps, of which only the coverage, end flag, discard and state
-  // fields are read
-  input  logic      [LANES-1:0]     i_early_valid,
-  input  logic                      i_early_ready,
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  hy_tquad_t [LANES-1:0]     i_early,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic      [LANES-1:0]     i_late_valid,
-  input  logic                      i_late_ready,
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  hy_ready_t [LANES-1:0]     i_late,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic      [STATES-1:0]    i_may_discard,
-  input  logic      [LANES-1:0]     i_shd_req_valid,
-  input  logic      [LANES-1:0]     i_shd_req_ready,
-  input  logic      [LANES-1:0]     i_retire_valid,
-  input  logic                      i_tile_done,
+    // Pipeline taps, of which only the coverage, end flag, discard and state
+    // fields are read
+    input logic      [ LANES-1:0] i_early_valid,
+    input logic                   i_early_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input hy_tquad_t [ LANES-1:0] i_early,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic      [ LANES-1:0] i_late_valid,
+    input logic                   i_late_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input hy_ready_t [ LANES-1:0] i_late,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic      [STATES-1:0] i_may_discard,
+    input logic      [ LANES-1:0] i_shd_req_valid,
+    input logic      [ LANES-1:0] i_shd_req_ready,
+    input logic      [ LANES-1:0] i_retire_valid,
+    input logic                   i_tile_done,
 
-  // Control and read port
-  input  logic                      i_clear,
-  input  logic                      i_freeze,
-  input  logic                      i_rd,
-  input  logic      [INDEX_W-1:0]   i_rd_index,
-  input  logic                      i_rd_hi,
-  output logic      [31:0]          o_rd_data
+    // Control and read port
+    input  logic               i_clear,
+    input  logic               i_freeze,
+    input  logic               i_rd,
+    input  logic [INDEX_W-1:0] i_rd_index,
+    input  logic               i_rd_hi,
+    output logic [       31:0] o_rd_data
 );
 
   // ==========================================================================
   // Counter slots, by offset from 0x100 in steps of 8
   // ==========================================================================
 
-  localparam int CNT_ACTIVE        = 0;
-  localparam int CNT_TRI_RECEIVED  = 1;
-  localparam int CNT_TRI_CULLED    = 2;
+  localparam int CNT_ACTIVE = 0;
+  localparam int CNT_TRI_RECEIVED = 1;
+  localparam int CNT_TRI_CULLED = 2;
   localparam int CNT_TRI_MALFORMED = 3;
-  localparam int CNT_TILE_ENTRIES  = 4;
+  localparam int CNT_TILE_ENTRIES = 4;
   localparam int CNT_GROUP_ENTRIES = 5;
   localparam int CNT_EMPTY_ENTRIES = 6;
   localparam int CNT_COARSE_REJECT = 7;
-  localparam int CNT_QUADS_RASTER  = 8;
-  localparam int CNT_QUADS_KILLED  = 9;
-  localparam int CNT_QUADS_SHADED  = 10;
+  localparam int CNT_QUADS_RASTER = 8;
+  localparam int CNT_QUADS_KILLED = 9;
+  localparam int CNT_QUADS_SHADED = 10;
   localparam int CNT_QUADS_DISCARD = 11;
   localparam int CNT_QUADS_RETIRED = 12;
-  localparam int CNT_TILES         = 13;
-  localparam int CNT_PARTIAL       = 14;
-  localparam int CNT_AXI_RD_BEATS  = 15;
-  localparam int CNT_AXI_WR_BEATS  = 16;
-  localparam int CNT_SHADER_STALL  = 17;
+  localparam int CNT_TILES = 13;
+  localparam int CNT_PARTIAL = 14;
+  localparam int CNT_AXI_RD_BEATS = 15;
+  localparam int CNT_AXI_WR_BEATS = 16;
+  localparam int CNT_SHADER_STALL = 17;
 
   // ==========================================================================
   // Pipeline tap events
@@ -148,7 +148,7 @@ module hy_control_counters
   // ==========================================================================
 
   logic [COUNTERS-1:0][63:0] count_r;
-  logic [31:0]               hi_shadow_r;
+  logic [        31:0]       hi_shadow_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin

@@ -5,37 +5,37 @@
 module hy_control_queue
   import hy_pkg::*;
 #(
-  parameter int SLOTS = 4,
-  localparam int SLOT_W = $clog2(SLOTS)
+    parameter  int SLOTS  = 4,
+    localparam int SLOT_W = $clog2(SLOTS)
 ) (
-  input  logic                   i_clk,
-  input  logic                   i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // Staging word access
-  input  logic                   i_stage_rd,
-  input  logic                   i_stage_wr,
-  input  logic [STATE_IDX_W-1:0] i_stage_index,
-  input  logic [2:0]             i_stage_word,
-  input  logic [31:0]            i_stage_wdata,
-  input  logic [3:0]             i_stage_strb,
-  output logic                   o_stage_done,
-  output logic [31:0]            o_stage_rdata,
+    // Staging word access
+    input  logic                   i_stage_rd,
+    input  logic                   i_stage_wr,
+    input  logic [STATE_IDX_W-1:0] i_stage_index,
+    input  logic [            2:0] i_stage_word,
+    input  logic [           31:0] i_stage_wdata,
+    input  logic [            3:0] i_stage_strb,
+    output logic                   o_stage_done,
+    output logic [           31:0] o_stage_rdata,
 
-  // Copy of the staging table into a slot
-  input  logic                   i_push,
-  input  logic [SLOT_W-1:0]      i_push_slot,
-  output logic                   o_push_done,
+    // Copy of the staging table into a slot
+    input  logic              i_push,
+    input  logic [SLOT_W-1:0] i_push_slot,
+    output logic              o_push_done,
 
-  // Load of a slot into the active table
-  input  logic                   i_load,
-  input  logic [SLOT_W-1:0]      i_load_slot,
-  output logic                   o_load_done,
+    // Load of a slot into the active table
+    input  logic              i_load,
+    input  logic [SLOT_W-1:0] i_load_slot,
+    output logic              o_load_done,
 
-  output hy_state_table_t        o_state_table
+    output hy_state_table_t o_state_table
 );
 
-  localparam int ROW_W      = 8 * 32;
-  localparam int SLOT_ROWS  = SLOTS * STATES;
+  localparam int ROW_W = 8 * 32;
+  localparam int SLOT_ROWS = SLOTS * STATES;
   localparam int SLOT_ROW_W = $clog2(SLOT_ROWS);
 
   // ==========================================================================
@@ -57,7 +57,7 @@ module hy_control_queue
   endfunction
 
   function automatic hy_state_t state_decode(logic [ROW_W-1:0] row);
-    hy_state_t   st;
+    hy_state_t st;
     logic [31:0] w0;
     logic [31:0] w1;
     w0                     = row[0+:32];
@@ -97,30 +97,30 @@ module hy_control_queue
     STAGE_WRITE = 2'd2
   } stage_state_e;
 
-  stage_state_e               stage_state_r;
-  logic                       stage_we_pending_r;
-  logic [STATE_IDX_W-1:0]     stage_index_r;
-  logic [2:0]                 stage_word_r;
-  logic [31:0]                stage_wdata_r;
-  logic [3:0]                 stage_strb_r;
-  logic                       stage_done_r;
-  logic [31:0]                stage_rdata_r;
-  logic                       stage_en;
-  logic                       stage_we;
-  logic [STATE_IDX_W-1:0]     stage_addr;
-  logic [ROW_W-1:0]           stage_wr_row;
-  logic [ROW_W-1:0]           stage_rd_row;
-  logic [31:0]                stage_old_word;
-  logic [31:0]                stage_new_word;
+  stage_state_e                   stage_state_r;
+  logic                           stage_we_pending_r;
+  logic         [STATE_IDX_W-1:0] stage_index_r;
+  logic         [            2:0] stage_word_r;
+  logic         [           31:0] stage_wdata_r;
+  logic         [            3:0] stage_strb_r;
+  logic                           stage_done_r;
+  logic         [           31:0] stage_rdata_r;
+  logic                           stage_en;
+  logic                           stage_we;
+  logic         [STATE_IDX_W-1:0] stage_addr;
+  logic         [      ROW_W-1:0] stage_wr_row;
+  logic         [      ROW_W-1:0] stage_rd_row;
+  logic         [           31:0] stage_old_word;
+  logic         [           31:0] stage_new_word;
 
   // Push copy
-  logic                       push_active_r;
-  logic [SLOT_W-1:0]          push_slot_r;
-  logic [STATE_IDX_W:0]       push_row_r;
-  logic                       push_wr_r;
-  logic [STATE_IDX_W-1:0]     push_wr_row_r;
-  logic                       push_done_r;
-  logic                       push_rd;
+  logic                           push_active_r;
+  logic         [     SLOT_W-1:0] push_slot_r;
+  logic         [  STATE_IDX_W:0] push_row_r;
+  logic                           push_wr_r;
+  logic         [STATE_IDX_W-1:0] push_wr_row_r;
+  logic                           push_done_r;
+  logic                           push_rd;
 
   assign push_rd = push_active_r && !push_row_r[STATE_IDX_W];
 
@@ -152,15 +152,15 @@ module hy_control_queue
   end
 
   hy_ram_1rw #(
-    .WIDTH (ROW_W),
-    .DEPTH (STATES)
+      .WIDTH(ROW_W),
+      .DEPTH(STATES)
   ) u_stage_ram (
-    .i_clk     (i_clk),
-    .i_en      (stage_en),
-    .i_we      (stage_we),
-    .i_addr    (stage_addr),
-    .i_wr_data (stage_wr_row),
-    .o_rd_data (stage_rd_row)
+      .i_clk    (i_clk),
+      .i_en     (stage_en),
+      .i_we     (stage_we),
+      .i_addr   (stage_addr),
+      .i_wr_data(stage_wr_row),
+      .o_rd_data(stage_rd_row)
   );
 
   always_ff @(posedge i_clk) begin
@@ -216,12 +216,12 @@ module hy_control_queue
   // never takes more than the staging rows plus a few clocks.
   logic                   slot_en;
   logic                   slot_we;
-  logic [SLOT_ROW_W-1:0]  slot_addr;
-  logic [ROW_W-1:0]       slot_rd_row;
+  logic [ SLOT_ROW_W-1:0] slot_addr;
+  logic [      ROW_W-1:0] slot_rd_row;
 
   logic                   load_active_r;
-  logic [SLOT_W-1:0]      load_slot_r;
-  logic [STATE_IDX_W:0]   load_row_r;
+  logic [     SLOT_W-1:0] load_slot_r;
+  logic [  STATE_IDX_W:0] load_row_r;
   logic                   load_rd;
   logic                   load_data_r;
   logic [STATE_IDX_W-1:0] load_data_row_r;
@@ -243,15 +243,15 @@ module hy_control_queue
   end
 
   hy_ram_1rw #(
-    .WIDTH (ROW_W),
-    .DEPTH (SLOT_ROWS)
+      .WIDTH(ROW_W),
+      .DEPTH(SLOT_ROWS)
   ) u_slot_ram (
-    .i_clk     (i_clk),
-    .i_en      (slot_en),
-    .i_we      (slot_we),
-    .i_addr    (slot_addr),
-    .i_wr_data (stage_rd_row),
-    .o_rd_data (slot_rd_row)
+      .i_clk    (i_clk),
+      .i_en     (slot_en),
+      .i_we     (slot_we),
+      .i_addr   (slot_addr),
+      .i_wr_data(stage_rd_row),
+      .o_rd_data(slot_rd_row)
   );
 
   // Push copy, one row per clock

@@ -25,6 +25,8 @@ rtl/hy_fifo.sv
 rtl/hy_arb_rr.sv
 rtl/hy_control_queue.sv
 rtl/hy_control_counters.sv
+rtl/hy_control_stage.sv
+rtl/hy_control_seq.sv
 rtl/hy_control.sv
 rtl/hy_axi_arbiter.sv
 rtl/hy_binner_mul.sv
@@ -36,6 +38,7 @@ rtl/hy_list_manager_append.sv
 rtl/hy_list_manager_map.sv
 rtl/hy_list_manager_tags.sv
 rtl/hy_list_manager_wr.sv
+rtl/hy_list_manager_queue.sv
 rtl/hy_list_manager.sv
 rtl/hy_tile_scheduler_walk.sv
 rtl/hy_tile_scheduler_lists.sv

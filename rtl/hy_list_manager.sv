@@ -254,22 +254,14 @@ module hy_list_manager
   // Entry queue and header refills
   // ==========================================================================
 
-  hy_lm_item_t [QUEUE_DEPTH-1:0]      q_item_r;
-  hy_lm_hdr_t  [QUEUE_DEPTH-1:0][1:0] q_refill_r;
-  logic        [QUEUE_DEPTH-1:0][1:0] q_err_r;
-  logic        [QUEUE_DEPTH-1:0][1:0] q_done_r;
-  logic        [QUEUE_DEPTH-1:0][1:0] q_issued_r;
-  logic        [    QUEUE_W-1:0]      q_head_r;
-  logic        [    QUEUE_W-1:0]      q_tail_r;
-  logic        [    QUEUE_W-1:0]      q_rf_ptr_r;
-  logic        [      QUEUE_W:0]      q_count_r;
-  logic        [      QUEUE_W:0]      q_unissued_r;
-  logic                               q_pop;
-  logic                               q_head_ready;
-  hy_lm_item_t                        lk_item;
-
-  assign queue_full   = (q_count_r == (QUEUE_W + 1)'(QUEUE_DEPTH));
-  assign q_head_ready = (q_count_r != '0) && (&q_done_r[q_head_r]);
+  hy_lm_item_t              lk_item;
+  logic                     q_pop;
+  logic                     q_empty;
+  logic                     q_head_ready;
+  hy_lm_item_t              q_head_item;
+  hy_lm_hdr_t  [       1:0] q_head_refill;
+  logic        [       1:0] q_head_err;
+  logic        [AXI_AW-1:0] ar_header;
 
   always_comb begin
     lk_item.value = lk_value_r;
@@ -280,120 +272,32 @@ module hy_list_manager
     end
   end
 
-  function automatic logic [QUEUE_W-1:0] q_next(logic [QUEUE_W-1:0] ptr);
-    return (ptr == QUEUE_W'(QUEUE_DEPTH - 1)) ? '0 : ptr + 1'b1;
-  endfunction
-
-  // Refill read for the oldest item that still needs one
-  typedef struct packed {
-    logic [QUEUE_W-1:0]    slot;
-    logic                  lane;
-    logic [BEAT_OFF_W-4:0] part;
-  } track_t;
-
-  localparam int TRACK_DEPTH = 2 * QUEUE_DEPTH;
-
-  hy_lm_lane_t [                      1:0] rf_lanes;
-  logic        [                      1:0] rf_need;
-  logic                                    rf_lane;
-  logic                                    rf_clear;
-  logic                                    rf_room;
-  logic                                    rf_step;
-  logic                                    ar_take;
-  logic                                    track_valid;
-  track_t                                  track_head;
-  logic        [$clog2(TRACK_DEPTH+1)-1:0] track_count;
-  // Headers are 8-byte aligned
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic        [               AXI_AW-1:0] rf_addr;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always_comb begin
-    rf_lanes = q_item_r[q_rf_ptr_r].lane;
-    for (int l = 0; l < 2; l++) begin
-      rf_need[l] = (q_unissued_r != '0) && rf_lanes[l].valid
-                && (rf_lanes[l].kind == KIND_REFILL) && !q_issued_r[q_rf_ptr_r][l];
-    end
-    rf_lane  = !rf_need[0];
-    rf_clear = !rf_lanes[rf_lane].wait_valid || slot_done[rf_lanes[rf_lane].wait_slot];
-    rf_addr  = header_addr(i_desc.tile_hdr_base, i_desc.group_hdr_base, rf_lanes[rf_lane].key);
-  end
-
-  assign o_ar_valid  = (rf_need != '0) && rf_clear && rf_room;
-  assign o_ar.addr   = {rf_addr[AXI_AW-1:BEAT_OFF_W], {BEAT_OFF_W{1'b0}}};
-  assign o_ar.len    = 8'd0;
-  assign ar_take     = o_ar_valid && i_ar_ready;
-  assign unpin_valid = ar_take && rf_lanes[rf_lane].wait_valid;
-  assign unpin_slot  = rf_lanes[rf_lane].wait_slot;
-  assign rf_step     = (q_unissued_r != '0) && ((rf_need == '0) || (ar_take && (rf_need != 2'b11)));
-
-  hy_fifo #(
-      .WIDTH($bits(track_t)),
-      .DEPTH(TRACK_DEPTH)
-  ) u_track_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(ar_take),
-      .o_ready(rf_room),
-      .i_data (track_t'{slot: q_rf_ptr_r, lane: rf_lane, part: rf_addr[BEAT_OFF_W-1:3]}),
-      .o_valid(track_valid),
-      .i_ready(i_r_valid),
-      .o_data (track_head),
-      .o_count(track_count)
+  hy_list_manager_queue u_queue (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_tile_hdr_base (i_desc.tile_hdr_base),
+      .i_group_hdr_base(i_desc.group_hdr_base),
+      .i_push          (lk_commit),
+      .i_push_item     (lk_item),
+      .o_full          (queue_full),
+      .o_empty         (q_empty),
+      .o_head_valid    (q_head_ready),
+      .o_head_item     (q_head_item),
+      .o_head_refill   (q_head_refill),
+      .o_head_err      (q_head_err),
+      .i_pop           (q_pop),
+      .i_slot_done     (slot_done),
+      .o_unpin_valid   (unpin_valid),
+      .o_unpin_slot    (unpin_slot),
+      .o_ar_valid      (o_ar_valid),
+      .i_ar_ready      (i_ar_ready),
+      .o_ar_header     (ar_header),
+      .i_r_valid       (i_r_valid),
+      .i_r             (i_r)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      q_head_r     <= '0;
-      q_tail_r     <= '0;
-      q_rf_ptr_r   <= '0;
-      q_count_r    <= '0;
-      q_unissued_r <= '0;
-      q_done_r     <= '0;
-      q_issued_r   <= '0;
-    end else begin
-      if (lk_commit) begin
-        q_tail_r <= q_next(q_tail_r);
-        for (int l = 0; l < 2; l++) begin
-          q_done_r[q_tail_r][l]   <= !(lk_lane_r[l] && lk_lane[l].kind == KIND_REFILL);
-          q_issued_r[q_tail_r][l] <= !(lk_lane_r[l] && lk_lane[l].kind == KIND_REFILL);
-        end
-      end
-      if (q_pop) begin
-        q_head_r <= q_next(q_head_r);
-      end
-      q_count_r    <= q_count_r + (QUEUE_W + 1)'(lk_commit) - (QUEUE_W + 1)'(q_pop);
-      q_unissued_r <= q_unissued_r + (QUEUE_W + 1)'(lk_commit) - (QUEUE_W + 1)'(rf_step);
-      if (rf_step) begin
-        q_rf_ptr_r <= q_next(q_rf_ptr_r);
-      end
-      if (ar_take) begin
-        q_issued_r[q_rf_ptr_r][rf_lane] <= 1'b1;
-      end
-      if (i_r_valid) begin
-        q_done_r[track_head.slot][track_head.lane] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (lk_commit) begin
-      q_item_r[q_tail_r] <= lk_item;
-    end
-    if (i_r_valid) begin
-      // Chunk numbers are 26 bits wide, the rest of each word is zero
-      /* verilator lint_off UNUSEDSIGNAL */
-      logic [63:0] header;
-      /* verilator lint_on UNUSEDSIGNAL */
-      header = 64'(i_r.data >> (64 * track_head.part));
-      q_refill_r[track_head.slot][track_head.lane] <= '{
-          head: header[CHUNK_W-1:0],
-          tail: header[32+CHUNK_W-1:32],
-          fill: header[63:60]
-      };
-      q_err_r[track_head.slot][track_head.lane] <= i_r.resp[1];
-    end
-  end
+  assign o_ar.addr = {ar_header[AXI_AW-1:BEAT_OFF_W], {BEAT_OFF_W{1'b0}}};
+  assign o_ar.len  = 8'd0;
 
   // ==========================================================================
   // Append and flush walk
@@ -411,7 +315,7 @@ module hy_list_manager
 
   always_comb begin
     app_valid = q_head_ready;
-    app_item  = q_item_r[q_head_r];
+    app_item  = q_head_item;
     if (state_r == ST_WALK) begin
       app_valid               = flush_line_valid;
       app_item                = '0;
@@ -436,8 +340,8 @@ module hy_list_manager
       .i_desc      (i_desc),
       .i_valid     (app_valid),
       .i_item      (app_item),
-      .i_refill    (q_refill_r[q_head_r]),
-      .i_refill_err(q_err_r[q_head_r]),
+      .i_refill    (q_head_refill),
+      .i_refill_err(q_head_err),
       .o_take      (take),
       .i_chunk_base(ptr_r + CHUNK_W'(accept && rec_alloc)),
       .o_alloc     (take_alloc),
@@ -501,7 +405,7 @@ module hy_list_manager
       o_pass_reset_done <= 1'b0;
       case (state_r)
         ST_DRAIN: begin
-          if (!lk_valid_r && q_count_r == '0 && app_idle) begin
+          if (!lk_valid_r && q_empty && app_idle) begin
             state_r     <= ST_WALK;
             flush_idx_r <= '0;
           end
@@ -578,45 +482,28 @@ module hy_list_manager
 
   // The record flag may rise on a held beat when binning resumes
   hy_bin_t bin_held;
+  hy_bin_t bin_last_r;
+  logic    bin_rec_last_r;
+  logic    bin_wait_r;
+  logic    bin_held_ok;
 
   always_comb begin
     bin_held           = i_bin;
     bin_held.rec_valid = 1'b0;
   end
 
+  always_ff @(posedge i_clk) begin
+    bin_wait_r     <= i_rst_n && i_bin_valid && !o_bin_ready && !exhausted_r && state_r == ST_BIN;
+    bin_last_r     <= bin_held;
+    bin_rec_last_r <= i_bin.rec_valid;
+  end
+
+  assign bin_held_ok = i_bin_valid && bin_held == bin_last_r && (i_bin.rec_valid || !bin_rec_last_r);
+
   property p_bin_stable;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      i_bin_valid && !o_bin_ready && !exhausted_r && state_r == ST_BIN
-        |=> i_bin_valid && $stable(
-        bin_held
-    ) && !$fell(
-        i_bin.rec_valid
-    );
+    @(posedge i_clk) disable iff (!i_rst_n) bin_wait_r |-> bin_held_ok;
   endproperty
   assert property (p_bin_stable);
-
-  property p_ar_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) o_ar_valid && !i_ar_ready |=> o_ar_valid && $stable(
-        o_ar
-    );
-  endproperty
-  assert property (p_ar_stable);
-
-  property p_track_bound;
-    @(posedge i_clk) disable iff (!i_rst_n) 32'(track_count) <= TRACK_DEPTH;
-  endproperty
-  assert property (p_track_bound);
-
-  property p_r_expected;
-    @(posedge i_clk) disable iff (!i_rst_n) i_r_valid |-> track_valid;
-  endproperty
-  assert property (p_r_expected);
-
-  property p_queue_count;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      q_count_r <= (QUEUE_W + 1)'(QUEUE_DEPTH) && q_unissued_r <= q_count_r;
-  endproperty
-  assert property (p_queue_count);
 
   property p_no_beat_while_stopped;
     @(posedge i_clk) disable iff (!i_rst_n) o_bin_ready |-> state_r == ST_BIN;
@@ -639,6 +526,118 @@ module hy_list_manager
       ({1'b0, o_events.tile_entries} + {1'b0, o_events.group_entries}) == 3'(beat_entries & {2{accept}});
   endproperty
   assert property (p_entries_per_beat);
+
+  // --------------------------------------------------------------------------
+  // Header refills against outstanding writes
+  // --------------------------------------------------------------------------
+
+  // A refill reads the whole beat, and other headers of that beat may have
+  // writes in flight. The word it keeps must have none, from the read
+  // address until the data returns. Every write from its address to its
+  // response is shadowed with the words of its first data beat. Only
+  // records are bursts, and they write whole beats.
+  localparam int SHADOW = 64;
+  localparam int SHADOW_W = $clog2(SHADOW);
+  localparam int HDR_WORDS = AXI_STRBW / 8;
+  localparam int READS = 32;
+  localparam int READS_W = $clog2(READS);
+
+  typedef logic [AXI_AW-BEAT_OFF_W-1:0] beat_t;
+
+  logic  [   SHADOW-1:0]                shadow_valid_r;
+  logic  [   SHADOW-1:0]                shadow_data_r;
+  beat_t [   SHADOW-1:0]                shadow_beat_r;
+  logic  [   SHADOW-1:0][          7:0] shadow_len_r;
+  logic  [   SHADOW-1:0][HDR_WORDS-1:0] shadow_words_r;
+  logic  [ SHADOW_W-1:0]                shadow_aw_r;
+  logic  [ SHADOW_W-1:0]                shadow_w_r;
+  logic  [ SHADOW_W-1:0]                shadow_b_r;
+  logic  [    READS-1:0][   AXI_AW-1:0] read_header_r;
+  logic  [  READS_W-1:0]                read_ar_r;
+  logic  [  READS_W-1:0]                read_r_r;
+  logic  [HDR_WORDS-1:0]                w_words;
+  logic                                 ar_word_busy;
+  logic                                 r_word_busy;
+
+  // Only the header's beat and word are compared
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic word_busy(logic [AXI_AW-1:0] header);
+    beat_t target;
+    target = header[AXI_AW-1:BEAT_OFF_W];
+    word_busy = 1'b0;
+    for (int i = 0; i < SHADOW; i++) begin
+      if (shadow_valid_r[i] && shadow_data_r[i] && target >= shadow_beat_r[i]
+          && target <= shadow_beat_r[i] + beat_t'(shadow_len_r[i])
+          && shadow_words_r[i][header[BEAT_OFF_W-1:3]]) begin
+        word_busy = 1'b1;
+      end
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int k = 0; k < HDR_WORDS; k++) begin
+      w_words[k] = |o_w.strb[8*k+:8];
+    end
+    ar_word_busy = word_busy(ar_header);
+    r_word_busy  = word_busy(read_header_r[read_r_r]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shadow_valid_r <= '0;
+      shadow_data_r  <= '0;
+      shadow_aw_r    <= '0;
+      shadow_w_r     <= '0;
+      shadow_b_r     <= '0;
+      read_ar_r      <= '0;
+      read_r_r       <= '0;
+    end else begin
+      if (o_aw_valid && i_aw_ready) begin
+        shadow_valid_r[shadow_aw_r] <= 1'b1;
+        shadow_data_r[shadow_aw_r]  <= 1'b0;
+        shadow_beat_r[shadow_aw_r]  <= o_aw.addr[AXI_AW-1:BEAT_OFF_W];
+        shadow_len_r[shadow_aw_r]   <= o_aw.len;
+        shadow_aw_r                 <= shadow_aw_r + 1'b1;
+      end
+      if (o_w_valid && i_w_ready) begin
+        if (!shadow_data_r[shadow_w_r] || !shadow_valid_r[shadow_w_r]) begin
+          shadow_words_r[shadow_w_r] <= w_words;
+        end
+        shadow_data_r[shadow_w_r] <= 1'b1;
+        if (o_w.last) begin
+          shadow_w_r <= shadow_w_r + 1'b1;
+        end
+      end
+      if (i_b_valid) begin
+        shadow_valid_r[shadow_b_r] <= 1'b0;
+        shadow_b_r                 <= shadow_b_r + 1'b1;
+      end
+      if (o_ar_valid && i_ar_ready) begin
+        read_header_r[read_ar_r] <= ar_header;
+        read_ar_r                <= read_ar_r + 1'b1;
+      end
+      if (i_r_valid) begin
+        read_r_r <= read_r_r + 1'b1;
+      end
+    end
+  end
+
+  property p_refill_read_quiet;
+    @(posedge i_clk) disable iff (!i_rst_n) o_ar_valid && i_ar_ready |-> !ar_word_busy;
+  endproperty
+  assert property (p_refill_read_quiet);
+
+  property p_refill_data_quiet;
+    @(posedge i_clk) disable iff (!i_rst_n) i_r_valid |-> !r_word_busy;
+  endproperty
+  assert property (p_refill_data_quiet);
+
+  property p_shadow_room;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      !(o_aw_valid && i_aw_ready && shadow_valid_r[shadow_aw_r]);
+  endproperty
+  assert property (p_shadow_room);
 `endif
 
 endmodule

@@ -342,11 +342,16 @@ module hy_list_manager_append
     endproperty
     assert property (p_fill_range);
 
+    logic      wr_wait_r;
+    hy_lm_wr_t wr_last_r;
+
+    always_ff @(posedge i_clk) begin
+      wr_wait_r <= i_rst_n && o_wr_valid[l] && !i_wr_ready[l];
+      wr_last_r <= o_wr[l];
+    end
+
     property p_wr_stable;
-      @(posedge i_clk) disable iff (!i_rst_n)
-        o_wr_valid[l] && !i_wr_ready[l] |=> o_wr_valid[l] && $stable(
-          o_wr[l]
-      );
+      @(posedge i_clk) disable iff (!i_rst_n) wr_wait_r |-> o_wr_valid[l] && o_wr[l] == wr_last_r;
     endproperty
     assert property (p_wr_stable);
   end

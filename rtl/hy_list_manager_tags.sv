@@ -264,14 +264,22 @@ module hy_list_manager_tags
   end
 
   // A slot is freed only after its write response and its waiting refill
+  logic [SLOTS-1:0] slot_busy_last_r;
+  logic [SLOTS-1:0] slot_idle_last_r;
+  logic             clear_last_r;
+  logic [SLOTS-1:0] slot_freed;
+
+  always_ff @(posedge i_clk) begin
+    slot_busy_last_r <= slot_busy_r;
+    slot_idle_last_r <= slot_done_r & ~slot_pinned_r;
+    clear_last_r     <= !i_rst_n || i_clear;
+  end
+
+  assign slot_freed = slot_busy_last_r & ~slot_busy_r;
+
   property p_free_only_when_done;
-    @(posedge i_clk) disable iff (!i_rst_n || i_clear) $fell(
-        slot_busy_r[0]
-    ) |-> $past(
-        slot_done_r[0]
-    ) && !$past(
-        slot_pinned_r[0]
-    );
+    @(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      !clear_last_r |-> (slot_freed & ~slot_idle_last_r) == '0;
   endproperty
   assert property (p_free_only_when_done);
 

@@ -309,17 +309,25 @@ module hy_list_manager_wr
   assign o_idle = !aw_valid_r && (aw_q_valid == '0) && !order_valid && !track_valid && (&w_q_empty);
 
 `ifndef SYNTHESIS
+  logic      aw_wait_r;
+  logic      w_wait_r;
+  hy_axi_a_t aw_last_r;
+  hy_axi_w_t w_last_r;
+
+  always_ff @(posedge i_clk) begin
+    aw_wait_r <= i_rst_n && o_aw_valid && !i_aw_ready;
+    w_wait_r  <= i_rst_n && o_w_valid && !i_w_ready;
+    aw_last_r <= o_aw;
+    w_last_r  <= o_w;
+  end
+
   property p_aw_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) o_aw_valid && !i_aw_ready |=> o_aw_valid && $stable(
-        o_aw
-    );
+    @(posedge i_clk) disable iff (!i_rst_n) aw_wait_r |-> o_aw_valid && o_aw == aw_last_r;
   endproperty
   assert property (p_aw_stable);
 
   property p_w_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) o_w_valid && !i_w_ready |=> o_w_valid && $stable(
-        o_w
-    );
+    @(posedge i_clk) disable iff (!i_rst_n) w_wait_r |-> o_w_valid && o_w == w_last_r;
   endproperty
   assert property (p_w_stable);
 

@@ -265,6 +265,65 @@ module hy_quad_order
       end
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Outputs and the buffer claim
+  // --------------------------------------------------------------------------
+
+  logic      [LANES-1:0] tquad_wait_r;
+  logic      [LANES-1:0] ready_wait_r;
+  hy_tquad_t [LANES-1:0] tquad_last_r;
+  hy_ready_t [LANES-1:0] ready_last_r;
+
+  always_ff @(posedge i_clk) begin
+    tquad_wait_r <= {LANES{i_rst_n}} & o_tquad_valid & ~{LANES{i_tquad_ready}};
+    ready_wait_r <= {LANES{i_rst_n}} & o_ready_valid & ~{LANES{i_ready_ready}};
+    tquad_last_r <= o_tquad;
+    ready_last_r <= o_ready;
+  end
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane_check
+    property p_tquad_hold;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        tquad_wait_r[l] |-> o_tquad_valid[l] && o_tquad[l] == tquad_last_r[l];
+    endproperty
+    assert property (p_tquad_hold);
+
+    property p_ready_hold;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        ready_wait_r[l] |-> o_ready_valid[l] && o_ready[l] == ready_last_r[l];
+    endproperty
+    assert property (p_ready_hold);
+
+    // A request leaves on the lane its tag belongs to
+    if (LANES > 1) begin : g_tag_lane
+      property p_request_lane;
+        @(posedge i_clk) disable iff (!i_rst_n) o_shd_req_valid[l] |-> o_shd_req[l].tag[0] == l[0];
+      endproperty
+      assert property (p_request_lane);
+    end
+  end
+
+  property p_rsp_ready_high;
+    @(posedge i_clk) disable iff (!i_rst_n) o_shd_rsp_ready == {LANES{1'b1}};
+  endproperty
+  assert property (p_rsp_ready_high);
+
+  // A buffer is claimed again only when every quad of its previous tile has
+  // retired or been killed
+  logic [BLOCKS-1:0] claim_busy;
+
+  always_comb begin
+    for (int k = 0; k < BLOCKS; k++) begin
+      claim_busy[k] = (block_count_r[o_tile_start.buf_id][k] != '0)
+                   || (late_count_r[o_tile_start.buf_id][k] != '0);
+    end
+  end
+
+  property p_claim_counts_zero;
+    @(posedge i_clk) disable iff (!i_rst_n) o_tile_start_valid |-> claim_busy == '0;
+  endproperty
+  assert property (p_claim_counts_zero);
 `endif
 
 endmodule

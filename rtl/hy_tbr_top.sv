@@ -587,4 +587,270 @@ module hy_tbr_top
     .o_axi_err           (axi_err[CL_WB])
   );
 
+`ifndef SYNTHESIS
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  // Strobes without a ready, always taken, so there is nothing to hold:
+  //   map_rd                   scheduler to list manager
+  //   cl_r_valid, cl_b_valid   arbiter to its clients
+  //   retire_valid             blend to quad ordering
+  //   tile_start_valid         quad ordering to depth, blend and writeback
+  //   tile_end_valid           quad ordering to writeback
+  //   reload_done              writeback to quad ordering
+  //   buf_free_valid           writeback to quad ordering
+  //   pend_dec_valid           depth to rasterizer
+  //   ds_rd_data_valid         depth to writeback
+  //   col_rd_data_valid        blend to writeback
+  //   frame_start to pass_done control pulses and their replies
+
+  // --------------------------------------------------------------------------
+  // Handshakes one clock back
+  // --------------------------------------------------------------------------
+
+  // A beat refused by the list manager is held through the partial pass
+  // and may come back with its record flag raised
+  hy_bin_t bin_held;
+
+  always_comb begin
+    bin_held           = bin;
+    bin_held.rec_valid = 1'b0;
+  end
+
+  logic                                      bin_wait_r;
+  logic                                      work_wait_r;
+  logic                                      clear_wait_r;
+  logic                                      setup_wait_r;
+  logic                                      ds_rd_wait_r;
+  logic                                      ds_wr_wait_r;
+  logic                                      col_rd_wait_r;
+  logic                                      col_wr_wait_r;
+  logic                    [      LANES-1:0] quad_wait_r;
+  logic                    [      LANES-1:0] tquad_wait_r;
+  logic                    [      LANES-1:0] early_wait_r;
+  logic                    [      LANES-1:0] rdy_wait_r;
+  logic                    [      LANES-1:0] blend_wait_r;
+  logic                    [      LANES-1:0] shd_req_wait_r;
+  logic                    [AXI_CLIENTS-1:0] ar_wait_r;
+  logic                    [AXI_CLIENTS-1:0] aw_wait_r;
+  logic                    [AXI_CLIENTS-1:0] w_wait_r;
+  hy_bin_t                                   bin_last_r;
+  logic                                      bin_rec_last_r;
+  hy_work_t                                  work_last_r;
+  hy_clear_tile_t                            clear_last_r;
+  hy_setup_pkg::hy_setup_t                   setup_last_r;
+  hy_tm_addr_t                               ds_rd_last_r;
+  hy_tm_addr_t                               ds_wr_addr_last_r;
+  hy_tm_data_t                               ds_wr_data_last_r;
+  hy_tm_addr_t                               col_rd_last_r;
+  hy_tm_addr_t                               col_wr_addr_last_r;
+  hy_tm_data_t                               col_wr_data_last_r;
+  hy_quad_t                [      LANES-1:0] quad_last_r;
+  hy_tquad_t               [      LANES-1:0] tquad_last_r;
+  hy_tquad_t               [      LANES-1:0] early_last_r;
+  hy_ready_t               [      LANES-1:0] rdy_last_r;
+  hy_blend_in_t            [      LANES-1:0] blend_last_r;
+  hy_shd_req_t             [      LANES-1:0] shd_req_last_r;
+  hy_axi_a_t               [AXI_CLIENTS-1:0] ar_last_r;
+  hy_axi_a_t               [AXI_CLIENTS-1:0] aw_last_r;
+  hy_axi_w_t               [AXI_CLIENTS-1:0] w_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bin_wait_r     <= 1'b0;
+      work_wait_r    <= 1'b0;
+      clear_wait_r   <= 1'b0;
+      setup_wait_r   <= 1'b0;
+      ds_rd_wait_r   <= 1'b0;
+      ds_wr_wait_r   <= 1'b0;
+      col_rd_wait_r  <= 1'b0;
+      col_wr_wait_r  <= 1'b0;
+      quad_wait_r    <= '0;
+      tquad_wait_r   <= '0;
+      early_wait_r   <= '0;
+      rdy_wait_r     <= '0;
+      blend_wait_r   <= '0;
+      shd_req_wait_r <= '0;
+      ar_wait_r      <= '0;
+      aw_wait_r      <= '0;
+      w_wait_r       <= '0;
+    end else begin
+      bin_wait_r     <= bin_valid && !bin_ready && !lm_exhausted;
+      work_wait_r    <= work_valid && !work_ready;
+      clear_wait_r   <= clear_valid && !clear_ready;
+      setup_wait_r   <= setup_valid && !setup_ready;
+      ds_rd_wait_r   <= ds_rd_valid && !ds_rd_ready;
+      ds_wr_wait_r   <= ds_wr_valid && !ds_wr_ready;
+      col_rd_wait_r  <= col_rd_valid && !col_rd_ready;
+      col_wr_wait_r  <= col_wr_valid && !col_wr_ready;
+      quad_wait_r    <= quad_valid & ~{LANES{quad_ready}};
+      tquad_wait_r   <= tquad_valid & ~{LANES{tquad_ready}};
+      early_wait_r   <= early_valid & ~{LANES{early_ready}};
+      rdy_wait_r     <= rdy_valid & ~{LANES{rdy_ready}};
+      blend_wait_r   <= blend_valid & ~{LANES{blend_ready}};
+      shd_req_wait_r <= o_shd_req_valid & ~i_shd_req_ready;
+      ar_wait_r      <= cl_ar_valid & ~cl_ar_ready;
+      aw_wait_r      <= cl_aw_valid & ~cl_aw_ready;
+      w_wait_r       <= cl_w_valid & ~cl_w_ready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    bin_last_r         <= bin_held;
+    bin_rec_last_r     <= bin.rec_valid;
+    work_last_r        <= work;
+    clear_last_r       <= clear_tile;
+    setup_last_r       <= setup;
+    ds_rd_last_r       <= ds_rd_addr;
+    ds_wr_addr_last_r  <= ds_wr_addr;
+    ds_wr_data_last_r  <= ds_wr_data;
+    col_rd_last_r      <= col_rd_addr;
+    col_wr_addr_last_r <= col_wr_addr;
+    col_wr_data_last_r <= col_wr_data;
+    quad_last_r        <= quad;
+    tquad_last_r       <= tquad;
+    early_last_r       <= early;
+    rdy_last_r         <= rdy;
+    blend_last_r       <= blend;
+    shd_req_last_r     <= o_shd_req;
+    ar_last_r          <= cl_ar;
+    aw_last_r          <= cl_aw;
+    w_last_r           <= cl_w;
+  end
+
+  // --------------------------------------------------------------------------
+  // Valid and payload hold until ready
+  // --------------------------------------------------------------------------
+
+  property p_bin_hold;
+    @(posedge i_clk) disable iff (!i_rst_n) bin_wait_r |-> bin_valid && bin_held == bin_last_r;
+  endproperty
+  assert property (p_bin_hold);
+
+  property p_bin_rec_hold;
+    @(posedge i_clk) disable iff (!i_rst_n) bin_wait_r && bin_rec_last_r |-> bin.rec_valid;
+  endproperty
+  assert property (p_bin_rec_hold);
+
+  property p_work_hold;
+    @(posedge i_clk) disable iff (!i_rst_n) work_wait_r |-> work_valid && work == work_last_r;
+  endproperty
+  assert property (p_work_hold);
+
+  property p_clear_hold;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      clear_wait_r |-> clear_valid && clear_tile == clear_last_r;
+  endproperty
+  assert property (p_clear_hold);
+
+  property p_setup_hold;
+    @(posedge i_clk) disable iff (!i_rst_n) setup_wait_r |-> setup_valid && setup == setup_last_r;
+  endproperty
+  assert property (p_setup_hold);
+
+  property p_ds_rd_hold;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      ds_rd_wait_r |-> ds_rd_valid && ds_rd_addr == ds_rd_last_r;
+  endproperty
+  assert property (p_ds_rd_hold);
+
+  property p_ds_wr_hold;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      ds_wr_wait_r |-> ds_wr_valid && ds_wr_addr == ds_wr_addr_last_r
+                       && ds_wr_data == ds_wr_data_last_r;
+  endproperty
+  assert property (p_ds_wr_hold);
+
+  property p_col_rd_hold;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      col_rd_wait_r |-> col_rd_valid && col_rd_addr == col_rd_last_r;
+  endproperty
+  assert property (p_col_rd_hold);
+
+  property p_col_wr_hold;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      col_wr_wait_r |-> col_wr_valid && col_wr_addr == col_wr_addr_last_r
+                        && col_wr_data == col_wr_data_last_r;
+  endproperty
+  assert property (p_col_wr_hold);
+
+  // One ready for both lanes of the quad pipeline, one per shader lane
+  for (genvar l = 0; l < LANES; l++) begin : g_lane_hold
+    property p_quad_hold;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        quad_wait_r[l] |-> quad_valid[l] && quad[l] == quad_last_r[l];
+    endproperty
+    assert property (p_quad_hold);
+
+    property p_tquad_hold;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        tquad_wait_r[l] |-> tquad_valid[l] && tquad[l] == tquad_last_r[l];
+    endproperty
+    assert property (p_tquad_hold);
+
+    property p_early_hold;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        early_wait_r[l] |-> early_valid[l] && early[l] == early_last_r[l];
+    endproperty
+    assert property (p_early_hold);
+
+    property p_ready_hold;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        rdy_wait_r[l] |-> rdy_valid[l] && rdy[l] == rdy_last_r[l];
+    endproperty
+    assert property (p_ready_hold);
+
+    property p_blend_hold;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        blend_wait_r[l] |-> blend_valid[l] && blend[l] == blend_last_r[l];
+    endproperty
+    assert property (p_blend_hold);
+
+    property p_shd_req_hold;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        shd_req_wait_r[l] |-> o_shd_req_valid[l] && o_shd_req[l] == shd_req_last_r[l];
+    endproperty
+    assert property (p_shd_req_hold);
+  end
+
+  // AXI clients to the arbiter
+  for (genvar c = 0; c < AXI_CLIENTS; c++) begin : g_client_hold
+    property p_ar_hold;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        ar_wait_r[c] |-> cl_ar_valid[c] && cl_ar[c] == ar_last_r[c];
+    endproperty
+    assert property (p_ar_hold);
+
+    property p_aw_hold;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        aw_wait_r[c] |-> cl_aw_valid[c] && cl_aw[c] == aw_last_r[c];
+    endproperty
+    assert property (p_aw_hold);
+
+    property p_w_hold;
+      @(posedge i_clk) disable iff (!i_rst_n) w_wait_r[c] |-> cl_w_valid[c] && cl_w[c] == w_last_r[c];
+    endproperty
+    assert property (p_w_hold);
+  end
+
+  // --------------------------------------------------------------------------
+  // Tile buffer claim
+  // --------------------------------------------------------------------------
+
+  // Every quad of the buffer's previous tile has retired or been killed.
+  // The rasterizer's pending triangle counts are not visible here.
+  logic [BLOCKS-1:0] claim_blk_busy;
+  logic [BLOCKS-1:0] claim_late_busy;
+
+  assign claim_blk_busy  = blk_busy[tile_start.buf_id];
+  assign claim_late_busy = late_busy[tile_start.buf_id];
+
+  property p_claim_blocks_idle;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      tile_start_valid |-> claim_blk_busy == '0 && claim_late_busy == '0;
+  endproperty
+  assert property (p_claim_blocks_idle);
+`endif
+
 endmodule

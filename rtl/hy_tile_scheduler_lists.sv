@@ -6,69 +6,69 @@ module hy_tile_scheduler_lists
   import hy_pkg::*;
   import hy_tile_scheduler_pkg::*;
 (
-  input  logic                 i_clk,
-  input  logic                 i_rst_n,
-  input  logic [AXI_AW-1:0]    i_heap_base,
-  input  logic [25:0]          i_heap_chunks,
-  input  logic [AXI_AW-1:0]    i_tile_hdr_base,
-  input  logic [AXI_AW-1:0]    i_group_hdr_base,
+    input logic              i_clk,
+    input logic              i_rst_n,
+    input logic [AXI_AW-1:0] i_heap_base,
+    input logic [      25:0] i_heap_chunks,
+    input logic [AXI_AW-1:0] i_tile_hdr_base,
+    input logic [AXI_AW-1:0] i_group_hdr_base,
 
-  // Tiles with work, in walk order
-  input  logic                 i_tile_valid,
-  output logic                 o_tile_ready,
-  input  hy_sched_tile_t       i_tile,
+    // Tiles with work, in walk order
+    input  logic           i_tile_valid,
+    output logic           o_tile_ready,
+    input  hy_sched_tile_t i_tile,
 
-  // Header and chunk reads
-  output logic                 o_req_valid,
-  input  logic                 i_req_ready,
-  output logic [AXI_AW-1:0]    o_req_addr,
-  output logic [7:0]           o_req_len,
-  output hy_read_tag_t         o_req_tag,
-  input  logic                 i_ret_valid,
-  input  hy_read_tag_t         i_ret_tag,
-  input  logic [BEAT_W-1:0]    i_ret_beat,
-  input  logic [AXI_DW-1:0]    i_ret_data,
-  input  logic                 i_ret_err,
-  input  logic                 i_ret_last,
+    // Header and chunk reads
+    output logic                      o_req_valid,
+    input  logic                      i_req_ready,
+    output logic         [AXI_AW-1:0] o_req_addr,
+    output logic         [       7:0] o_req_len,
+    output hy_read_tag_t              o_req_tag,
+    input  logic                      i_ret_valid,
+    input  hy_read_tag_t              i_ret_tag,
+    input  logic         [BEAT_W-1:0] i_ret_beat,
+    input  logic         [AXI_DW-1:0] i_ret_data,
+    input  logic                      i_ret_err,
+    input  logic                      i_ret_last,
 
-  // Merged entries and tile ends
-  output logic                 o_item_valid,
-  input  logic                 i_item_ready,
-  output hy_sched_item_t       o_item,
+    // Merged entries and tile ends
+    output logic           o_item_valid,
+    input  logic           i_item_ready,
+    output hy_sched_item_t o_item,
 
-  output logic                 o_chain_err,
-  output logic                 o_idle
+    output logic o_chain_err,
+    output logic o_idle
 );
 
-  localparam int ENT_ROWS  = SLOTS * CHUNK_BUFS * CHUNK_BEATS;
+  localparam int ENT_ROWS = SLOTS * CHUNK_BUFS * CHUNK_BEATS;
   localparam int ENT_ROW_W = $clog2(ENT_ROWS);
-  localparam int WORD_W    = $clog2(AXI_WORDS);
-  localparam int WCOUNT_W  = $clog2(AXI_WORDS + 1);
-  localparam int ROW_Q     = 2;
-  localparam int ROW_Q_W   = $clog2(ROW_Q + 1);
+  localparam int WORD_W = $clog2(AXI_WORDS);
+  localparam int WCOUNT_W = $clog2(AXI_WORDS + 1);
+  localparam int ROW_Q = 2;
+  localparam int ROW_Q_W = $clog2(ROW_Q + 1);
 
-  hy_list_state_t [LISTS-1:0] list_r[SLOTS];
-  logic [SLOTS-1:0]           slot_valid_r;
-  hy_tile_info_t              slot_info_r[SLOTS];
-  logic [SLOT_W-1:0]          alloc_r;
-  logic [SLOT_W-1:0]          head_r;
+  hy_list_state_t [ LISTS-1:0] list_r         [SLOTS];
+  logic           [ SLOTS-1:0] slot_valid_r;
+  hy_tile_info_t               slot_info_r    [SLOTS];
+  logic           [SLOT_W-1:0] alloc_r;
+  logic           [SLOT_W-1:0] head_r;
 
   // ==========================================================================
   // Slot allocation
   // ==========================================================================
 
-  logic              alloc;
+  logic                        alloc;
 
   // Headers are 8-byte aligned, so the lowest address bits are zero
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [AXI_AW-1:0] tile_hdr_addr;
-  logic [AXI_AW-1:0] group_hdr_addr;
+  logic           [AXI_AW-1:0] tile_hdr_addr;
+  logic           [AXI_AW-1:0] group_hdr_addr;
   /* verilator lint_on UNUSEDSIGNAL */
-  hy_list_state_t    tile_init;
-  hy_list_state_t    group_init;
+  hy_list_state_t              tile_init;
+  hy_list_state_t              group_init;
 
   assign o_tile_ready = !slot_valid_r[alloc_r];
-  assign alloc        = i_tile_valid && o_tile_ready;
+  assign alloc = i_tile_valid && o_tile_ready;
 
   assign tile_hdr_addr  = i_tile_hdr_base + AXI_AW'({i_tile.info.tile.y, i_tile.info.tile.x, 3'b000});
   assign group_hdr_addr = i_group_hdr_base
@@ -76,14 +76,14 @@ module hy_tile_scheduler_lists
                                    i_tile.info.tile.x[TILE_COORD_W-1:2], 3'b000});
 
   always_comb begin
-    tile_init            = '0;
-    tile_init.state      = i_tile.tile_listed ? CHAIN_HDR_REQ : CHAIN_END;
-    tile_init.addr       = {tile_hdr_addr[AXI_AW-1:AXI_SIZE], {AXI_SIZE{1'b0}}};
-    tile_init.lane       = HDR_LANE_W'(tile_hdr_addr[AXI_SIZE-1:3]);
-    group_init           = '0;
-    group_init.state     = i_tile.group_listed ? CHAIN_HDR_REQ : CHAIN_END;
-    group_init.addr      = {group_hdr_addr[AXI_AW-1:AXI_SIZE], {AXI_SIZE{1'b0}}};
-    group_init.lane      = HDR_LANE_W'(group_hdr_addr[AXI_SIZE-1:3]);
+    tile_init        = '0;
+    tile_init.state  = i_tile.tile_listed ? CHAIN_HDR_REQ : CHAIN_END;
+    tile_init.addr   = {tile_hdr_addr[AXI_AW-1:AXI_SIZE], {AXI_SIZE{1'b0}}};
+    tile_init.lane   = HDR_LANE_W'(tile_hdr_addr[AXI_SIZE-1:3]);
+    group_init       = '0;
+    group_init.state = i_tile.group_listed ? CHAIN_HDR_REQ : CHAIN_END;
+    group_init.addr  = {group_hdr_addr[AXI_AW-1:AXI_SIZE], {AXI_SIZE{1'b0}}};
+    group_init.lane  = HDR_LANE_W'(group_hdr_addr[AXI_SIZE-1:3]);
   end
 
   // ==========================================================================
@@ -92,14 +92,14 @@ module hy_tile_scheduler_lists
 
   // Oldest slot first, so the tile being merged never waits behind a
   // prefetch. The request register is loaded only when empty or taken.
-  logic              req_valid_r;
-  logic [AXI_AW-1:0] req_addr_r;
-  logic [7:0]        req_len_r;
-  hy_read_tag_t      req_tag_r;
-  logic              req_found;
-  logic [SLOT_W-1:0] req_slot;
-  logic              req_list;
-  logic              req_load;
+  logic                      req_valid_r;
+  logic         [AXI_AW-1:0] req_addr_r;
+  logic         [       7:0] req_len_r;
+  hy_read_tag_t              req_tag_r;
+  logic                      req_found;
+  logic         [SLOT_W-1:0] req_slot;
+  logic                      req_list;
+  logic                      req_load;
 
   /* verilator lint_off UNUSEDSIGNAL */
   always_comb begin
@@ -140,8 +140,8 @@ module hy_tile_scheduler_lists
   always_ff @(posedge i_clk) begin
     if (req_load) begin
       hy_list_state_t ls;
-      ls                = list_r[req_slot][req_list];
-      req_addr_r        <= ls.addr;
+      ls = list_r[req_slot][req_list];
+      req_addr_r       <= ls.addr;
       req_tag_r.slot   <= req_slot;
       req_tag_r.list   <= req_list;
       req_tag_r.buffer <= ls.wr_buffer;
@@ -169,41 +169,41 @@ module hy_tile_scheduler_lists
   // at a head past its tail, a tail outside the heap, an empty tail chunk,
   // or a link that does not point forward to at most the tail, so stale
   // memory can never make a list loop.
-  logic                   ret_header;
-  logic                   ret_chunk;
+  logic                         ret_header;
+  logic                         ret_chunk;
   /* verilator lint_off UNUSEDSIGNAL */
-  hy_list_state_t         ret_state;
+  hy_list_state_t               ret_state;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [63:0]            header;
-  logic [CHUNK_W-1:0]     header_head;
-  logic [TAIL_W-1:0]      header_tail;
-  logic [FILL_W-1:0]      header_fill;
-  logic                   header_ok;
-  logic [CHUNK_W-1:0]     link;
-  logic                   chunk_is_tail;
-  logic                   link_ok;
-  logic [CHUNK_W-1:0]     next_chunk;
-  logic [AXI_AW-1:0]      next_chunk_addr;
-  logic                   err_acc_r;
-  logic                   ret_failed;
+  logic           [       63:0] header;
+  logic           [CHUNK_W-1:0] header_head;
+  logic           [ TAIL_W-1:0] header_tail;
+  logic           [ FILL_W-1:0] header_fill;
+  logic                         header_ok;
+  logic           [CHUNK_W-1:0] link;
+  logic                         chunk_is_tail;
+  logic                         link_ok;
+  logic           [CHUNK_W-1:0] next_chunk;
+  logic           [ AXI_AW-1:0] next_chunk_addr;
+  logic                         err_acc_r;
+  logic                         ret_failed;
 
-  assign ret_header    = i_ret_valid && (i_ret_tag.kind == READ_HEADER);
-  assign ret_chunk     = i_ret_valid && (i_ret_tag.kind == READ_CHUNK);
-  assign ret_state     = list_r[i_ret_tag.slot][i_ret_tag.list];
-  assign ret_failed    = i_ret_err || err_acc_r;
+  assign ret_header = i_ret_valid && (i_ret_tag.kind == READ_HEADER);
+  assign ret_chunk = i_ret_valid && (i_ret_tag.kind == READ_CHUNK);
+  assign ret_state = list_r[i_ret_tag.slot][i_ret_tag.list];
+  assign ret_failed = i_ret_err || err_acc_r;
 
-  assign header        = i_ret_data[64*ret_state.lane+:64];
-  assign header_head   = header[31:0];
-  assign header_tail   = header[32+:TAIL_W];
-  assign header_fill   = header[60+:FILL_W];
+  assign header = i_ret_data[64*ret_state.lane+:64];
+  assign header_head = header[31:0];
+  assign header_tail = header[32+:TAIL_W];
+  assign header_fill = header[60+:FILL_W];
   assign header_ok     = (header_fill != '0)
                       && (header_head <= CHUNK_W'(header_tail))
                       && (32'(header_tail) < 32'(i_heap_chunks));
 
-  assign link          = i_ret_data[AXI_DW-32+:32];
+  assign link = i_ret_data[AXI_DW-32+:32];
   assign chunk_is_tail = (ret_state.chunk == CHUNK_W'(ret_state.tail));
-  assign link_ok       = (link > ret_state.chunk) && (link <= CHUNK_W'(ret_state.tail));
-  assign next_chunk    = ret_header ? header_head : link;
+  assign link_ok = (link > ret_state.chunk) && (link <= CHUNK_W'(ret_state.tail));
+  assign next_chunk = ret_header ? header_head : link;
   assign next_chunk_addr = i_heap_base + AXI_AW'({next_chunk, 6'b000000});
 
   always_ff @(posedge i_clk) begin
@@ -218,22 +218,22 @@ module hy_tile_scheduler_lists
                     || (ret_chunk && i_ret_last && !ret_failed && !chunk_is_tail && !link_ok);
 
   // Entry storage, one RAM per list so the merge reads both heads at once
-  logic [LISTS-1:0]             ent_rd;
+  logic [LISTS-1:0]                ent_rd;
   logic [LISTS-1:0][ENT_ROW_W-1:0] ent_rd_row;
-  logic [LISTS-1:0][AXI_DW-1:0] ent_rd_data;
+  logic [LISTS-1:0][   AXI_DW-1:0] ent_rd_data;
 
   for (genvar l = 0; l < LISTS; l++) begin : g_ent
     hy_ram_1r1w #(
-      .WIDTH (AXI_DW),
-      .DEPTH (ENT_ROWS)
+        .WIDTH(AXI_DW),
+        .DEPTH(ENT_ROWS)
     ) u_ent_ram (
-      .i_clk     (i_clk),
-      .i_rd_en   (ent_rd[l]),
-      .i_rd_addr (ent_rd_row[l]),
-      .o_rd_data (ent_rd_data[l]),
-      .i_wr_en   (ret_chunk && (i_ret_tag.list == 1'(l))),
-      .i_wr_addr ({i_ret_tag.slot, i_ret_tag.buffer, BEAT_W'(i_ret_beat)}),
-      .i_wr_data (i_ret_data)
+        .i_clk    (i_clk),
+        .i_rd_en  (ent_rd[l]),
+        .i_rd_addr(ent_rd_row[l]),
+        .o_rd_data(ent_rd_data[l]),
+        .i_wr_en  (ret_chunk && (i_ret_tag.list == 1'(l))),
+        .i_wr_addr({i_ret_tag.slot, i_ret_tag.buffer, BEAT_W'(i_ret_beat)}),
+        .i_wr_data(i_ret_data)
     );
   end
 
@@ -241,35 +241,35 @@ module hy_tile_scheduler_lists
   // Row readers for the oldest slot
   // ==========================================================================
 
-  logic [LISTS-1:0][BEAT_W-1:0]   rd_row_r;
+  logic [LISTS-1:0][  BEAT_W-1:0] rd_row_r;
   logic [LISTS-1:0]               rd_inflight_r;
   logic [LISTS-1:0][WCOUNT_W-1:0] rd_words_r;
   logic [LISTS-1:0]               row_valid;
   logic [LISTS-1:0]               row_pop;
-  logic [LISTS-1:0][AXI_DW-1:0]   row_data;
+  logic [LISTS-1:0][  AXI_DW-1:0] row_data;
   logic [LISTS-1:0][WCOUNT_W-1:0] row_words;
-  logic [LISTS-1:0][ROW_Q_W-1:0]  row_count;
+  logic [LISTS-1:0][ ROW_Q_W-1:0] row_count;
   logic [LISTS-1:0]               rd_last_row;
   logic [LISTS-1:0][WCOUNT_W-1:0] rd_words;
   logic [LISTS-1:0]               list_done;
 
   for (genvar l = 0; l < LISTS; l++) begin : g_reader
     /* verilator lint_off UNUSEDSIGNAL */
-    hy_list_state_t     hs;
+    hy_list_state_t              hs;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic [FILL_W-1:0]  fill;
-    logic [FILL_W:0]    first_word;
-    logic               row_ready;
+    logic           [FILL_W-1:0] fill;
+    logic           [  FILL_W:0] first_word;
+    logic                        row_ready;
 
-    assign hs         = list_r[head_r][l];
-    assign fill       = hs.count[hs.rd_buffer];
+    assign hs = list_r[head_r][l];
+    assign fill = hs.count[hs.rd_buffer];
     assign first_word = (FILL_W + 1)'(rd_row_r[l]) << WORD_W;
     assign rd_last_row[l] = (first_word + (FILL_W + 1)'(AXI_WORDS)) >= {1'b0, fill};
     assign rd_words[l]    = rd_last_row[l] ? WCOUNT_W'({1'b0, fill} - first_word)
                                            : WCOUNT_W'(AXI_WORDS);
     assign ent_rd[l]      = slot_valid_r[head_r] && hs.full[hs.rd_buffer]
                          && ((row_count[l] + ROW_Q_W'(rd_inflight_r[l])) < ROW_Q_W'(ROW_Q));
-    assign ent_rd_row[l]  = {head_r, hs.rd_buffer, rd_row_r[l]};
+    assign ent_rd_row[l] = {head_r, hs.rd_buffer, rd_row_r[l]};
     assign list_done[l]   = (hs.state == CHAIN_END) && (hs.full == '0)
                          && !row_valid[l] && !rd_inflight_r[l];
 
@@ -292,18 +292,18 @@ module hy_tile_scheduler_lists
     end
 
     hy_fifo #(
-      .WIDTH (AXI_DW + WCOUNT_W),
-      .DEPTH (ROW_Q)
+        .WIDTH(AXI_DW + WCOUNT_W),
+        .DEPTH(ROW_Q)
     ) u_rows (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_valid (rd_inflight_r[l]),
-      .o_ready (row_ready),
-      .i_data  ({rd_words_r[l], ent_rd_data[l]}),
-      .o_valid (row_valid[l]),
-      .i_ready (row_pop[l]),
-      .o_data  ({row_words[l], row_data[l]}),
-      .o_count (row_count[l])
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(rd_inflight_r[l]),
+        .o_ready(row_ready),
+        .i_data ({rd_words_r[l], ent_rd_data[l]}),
+        .o_valid(row_valid[l]),
+        .i_ready(row_pop[l]),
+        .o_data ({row_words[l], row_data[l]}),
+        .o_count(row_count[l])
     );
 
     /* verilator lint_off UNUSEDSIGNAL */
@@ -317,14 +317,14 @@ module hy_tile_scheduler_lists
   // Merge by entry value
   // ==========================================================================
 
-  logic [LISTS-1:0][WORD_W-1:0]    ptr_r;
-  logic [LISTS-1:0][REC_OFF_W-1:0] head_entry;
-  logic                            take_tile;
-  logic                            take_group;
-  logic                            take_end;
-  logic                            item_load;
-  logic                            item_valid_r;
-  hy_sched_item_t                  item_r;
+  logic           [LISTS-1:0][   WORD_W-1:0] ptr_r;
+  logic           [LISTS-1:0][REC_OFF_W-1:0] head_entry;
+  logic                                      take_tile;
+  logic                                      take_group;
+  logic                                      take_end;
+  logic                                      item_load;
+  logic                                      item_valid_r;
+  hy_sched_item_t                            item_r;
 
   always_comb begin
     for (int l = 0; l < LISTS; l++) begin
@@ -339,8 +339,8 @@ module hy_tile_scheduler_lists
   assign take_group = row_valid[LIST_GROUP]
                    && (list_done[LIST_TILE]
                        || (row_valid[LIST_TILE] && head_entry[LIST_GROUP] < head_entry[LIST_TILE]));
-  assign take_end   = slot_valid_r[head_r] && list_done[LIST_TILE] && list_done[LIST_GROUP];
-  assign item_load  = (!item_valid_r || i_item_ready) && (take_tile || take_group || take_end);
+  assign take_end = slot_valid_r[head_r] && list_done[LIST_TILE] && list_done[LIST_GROUP];
+  assign item_load = (!item_valid_r || i_item_ready) && (take_tile || take_group || take_end);
 
   always_comb begin
     for (int l = 0; l < LISTS; l++) begin
@@ -403,10 +403,10 @@ module hy_tile_scheduler_lists
       end
     end else begin
       if (alloc) begin
-        slot_valid_r[alloc_r]         <= 1'b1;
-        list_r[alloc_r][LIST_TILE]    <= tile_init;
-        list_r[alloc_r][LIST_GROUP]   <= group_init;
-        alloc_r                       <= alloc_r + 1'b1;
+        slot_valid_r[alloc_r]       <= 1'b1;
+        list_r[alloc_r][LIST_TILE]  <= tile_init;
+        list_r[alloc_r][LIST_GROUP] <= group_init;
+        alloc_r                     <= alloc_r + 1'b1;
       end
 
       if (req_load) begin
@@ -430,7 +430,7 @@ module hy_tile_scheduler_lists
         if (ret_failed) begin
           list_r[i_ret_tag.slot][i_ret_tag.list].state <= CHAIN_END;
         end else begin
-          list_r[i_ret_tag.slot][i_ret_tag.list].full[i_ret_tag.buffer]  <= 1'b1;
+          list_r[i_ret_tag.slot][i_ret_tag.list].full[i_ret_tag.buffer] <= 1'b1;
           list_r[i_ret_tag.slot][i_ret_tag.list].count[i_ret_tag.buffer] <=
             chunk_is_tail ? ret_state.fill : FILL_W'(ENTRIES_PER_CHUNK);
           list_r[i_ret_tag.slot][i_ret_tag.list].wr_buffer <= !i_ret_tag.buffer;
@@ -471,15 +471,30 @@ module hy_tile_scheduler_lists
   // Assertions
   // ==========================================================================
 
+  logic                        req_wait_r;
+  logic                        item_wait_r;
+  logic           [AXI_AW-1:0] req_addr_last_r;
+  hy_read_tag_t                req_tag_last_r;
+  hy_sched_item_t              item_last_r;
+  logic                        req_held;
+
+  always_ff @(posedge i_clk) begin
+    req_wait_r      <= i_rst_n && o_req_valid && !i_req_ready;
+    item_wait_r     <= i_rst_n && o_item_valid && !i_item_ready;
+    req_addr_last_r <= o_req_addr;
+    req_tag_last_r  <= o_req_tag;
+    item_last_r     <= o_item;
+  end
+
+  assign req_held = o_req_valid && o_req_addr == req_addr_last_r && o_req_tag == req_tag_last_r;
+
   property p_req_hold;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      (o_req_valid && !i_req_ready) |=> o_req_valid && $stable(o_req_addr) && $stable(o_req_tag);
+    @(posedge i_clk) disable iff (!i_rst_n) req_wait_r |-> req_held;
   endproperty
   assert property (p_req_hold);
 
   property p_item_hold;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      (o_item_valid && !i_item_ready) |=> o_item_valid && $stable(o_item);
+    @(posedge i_clk) disable iff (!i_rst_n) item_wait_r |-> o_item_valid && o_item == item_last_r;
   endproperty
   assert property (p_item_hold);
 
@@ -501,8 +516,7 @@ module hy_tile_scheduler_lists
   assert property (p_ret_expected);
 
   property p_chunk_buffer_free;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      ret_chunk |-> !ret_state.full[i_ret_tag.buffer];
+    @(posedge i_clk) disable iff (!i_rst_n) ret_chunk |-> !ret_state.full[i_ret_tag.buffer];
   endproperty
   assert property (p_chunk_buffer_free);
 

@@ -10,20 +10,20 @@ package hy_tile_scheduler_pkg;
   // Sizes
   // ==========================================================================
 
-  localparam int SLOTS       = 8;
-  localparam int SLOT_W      = $clog2(SLOTS);
-  localparam int LISTS       = 2;
-  localparam int LIST_TILE   = 0;
-  localparam int LIST_GROUP  = 1;
-  localparam int CHUNK_BUFS  = 2;
+  localparam int SLOTS = 8;
+  localparam int SLOT_W = $clog2(SLOTS);
+  localparam int LISTS = 2;
+  localparam int LIST_TILE = 0;
+  localparam int LIST_GROUP = 1;
+  localparam int CHUNK_BUFS = 2;
   localparam int CHUNK_BEATS = CHUNK_BYTES / AXI_STRBW;
-  localparam int BEAT_W      = (CHUNK_BEATS > 1) ? $clog2(CHUNK_BEATS) : 1;
-  localparam int REC_BEATS   = RECORD_BYTES / AXI_STRBW;
-  localparam int HDR_LANES   = AXI_DW / 64;
-  localparam int HDR_LANE_W  = (HDR_LANES > 1) ? $clog2(HDR_LANES) : 1;
-  localparam int CHUNK_W     = 32;
-  localparam int TAIL_W      = 28;
-  localparam int FILL_W      = 4;
+  localparam int BEAT_W = (CHUNK_BEATS > 1) ? $clog2(CHUNK_BEATS) : 1;
+  localparam int REC_BEATS = RECORD_BYTES / AXI_STRBW;
+  localparam int HDR_LANES = AXI_DW / 64;
+  localparam int HDR_LANE_W = (HDR_LANES > 1) ? $clog2(HDR_LANES) : 1;
+  localparam int CHUNK_W = 32;
+  localparam int TAIL_W = 28;
+  localparam int FILL_W = 4;
 
   // ==========================================================================
   // Types
@@ -53,16 +53,16 @@ package hy_tile_scheduler_pkg;
 
   // One list of a tile in flight: the chain position and two chunk buffers
   typedef struct packed {
-    hy_chain_e                          state;
-    logic [AXI_AW-1:0]                  addr;
-    logic [HDR_LANE_W-1:0]              lane;
-    logic [CHUNK_W-1:0]                 chunk;
-    logic [TAIL_W-1:0]                  tail;
-    logic [FILL_W-1:0]                  fill;
-    logic                               wr_buffer;
-    logic                               rd_buffer;
-    logic [CHUNK_BUFS-1:0]              full;
-    logic [CHUNK_BUFS-1:0][FILL_W-1:0]  count;
+    hy_chain_e                         state;
+    logic [AXI_AW-1:0]                 addr;
+    logic [HDR_LANE_W-1:0]             lane;
+    logic [CHUNK_W-1:0]                chunk;
+    logic [TAIL_W-1:0]                 tail;
+    logic [FILL_W-1:0]                 fill;
+    logic                              wr_buffer;
+    logic                              rd_buffer;
+    logic [CHUNK_BUFS-1:0]             full;
+    logic [CHUNK_BUFS-1:0][FILL_W-1:0] count;
   } hy_list_state_t;
 
   typedef struct packed {

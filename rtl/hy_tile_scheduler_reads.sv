@@ -6,76 +6,76 @@ module hy_tile_scheduler_reads
   import hy_pkg::*;
   import hy_tile_scheduler_pkg::*;
 (
-  input  logic                 i_clk,
-  input  logic                 i_rst_n,
-  input  logic [AXI_AW-1:0]    i_heap_base,
-  input  logic [25:0]          i_heap_chunks,
+    input logic              i_clk,
+    input logic              i_rst_n,
+    input logic [AXI_AW-1:0] i_heap_base,
+    input logic [      25:0] i_heap_chunks,
 
-  // Header and chunk reads
-  input  logic                 i_req_valid,
-  output logic                 o_req_ready,
-  input  logic [AXI_AW-1:0]    i_req_addr,
-  input  logic [7:0]           i_req_len,
-  input  hy_read_tag_t         i_req_tag,
-  output logic                 o_ret_valid,
-  output hy_read_tag_t         o_ret_tag,
-  output logic [BEAT_W-1:0]    o_ret_beat,
-  output logic [AXI_DW-1:0]    o_ret_data,
-  output logic                 o_ret_err,
-  output logic                 o_ret_last,
+    // Header and chunk reads
+    input  logic                      i_req_valid,
+    output logic                      o_req_ready,
+    input  logic         [AXI_AW-1:0] i_req_addr,
+    input  logic         [       7:0] i_req_len,
+    input  hy_read_tag_t              i_req_tag,
+    output logic                      o_ret_valid,
+    output hy_read_tag_t              o_ret_tag,
+    output logic         [BEAT_W-1:0] o_ret_beat,
+    output logic         [AXI_DW-1:0] o_ret_data,
+    output logic                      o_ret_err,
+    output logic                      o_ret_last,
 
-  // Merged entries and tile ends
-  input  logic                 i_item_valid,
-  output logic                 o_item_ready,
-  input  hy_sched_item_t       i_item,
+    // Merged entries and tile ends
+    input  logic           i_item_valid,
+    output logic           o_item_ready,
+    input  hy_sched_item_t i_item,
 
-  // AXI read client
-  output logic                 o_ar_valid,
-  input  logic                 i_ar_ready,
-  output hy_axi_a_t            o_ar,
-  input  logic                 i_r_valid,
-  input  hy_axi_r_t            i_r,
+    // AXI read client
+    output logic      o_ar_valid,
+    input  logic      i_ar_ready,
+    output hy_axi_a_t o_ar,
+    input  logic      i_r_valid,
+    input  hy_axi_r_t i_r,
 
-  // Work to setup
-  output logic                 o_work_valid,
-  input  logic                 i_work_ready,
-  output hy_work_t             o_work,
+    // Work to setup
+    output logic     o_work_valid,
+    input  logic     i_work_ready,
+    output hy_work_t o_work,
 
-  output logic                 o_axi_err,
-  output logic                 o_idle
+    output logic o_axi_err,
+    output logic o_idle
 );
 
   // All reads share one ID, so data returns in issue order and a FIFO of
   // read tags routes every beat.
   localparam int TRACK_DEPTH = 32;
-  localparam int REC_RAM     = 32;
-  localparam int REC_OUT     = 2;
-  localparam int REC_SPACE   = REC_RAM + REC_OUT;
-  localparam int META_DEPTH  = 40;
-  localparam int CREDIT_W    = $clog2(REC_SPACE + 1);
-  localparam int REC_PTR_W   = $clog2(REC_RAM);
-  localparam int REC_CNT_W   = $clog2(REC_RAM + 1);
-  localparam int REC_W       = $bits(hy_record_t);
-  localparam int TAG_W_BITS  = $bits(hy_read_tag_t);
-  localparam int ITEM_W      = $bits(hy_sched_item_t);
+  localparam int REC_RAM = 32;
+  localparam int REC_OUT = 2;
+  localparam int REC_SPACE = REC_RAM + REC_OUT;
+  localparam int META_DEPTH = 40;
+  localparam int CREDIT_W = $clog2(REC_SPACE + 1);
+  localparam int REC_PTR_W = $clog2(REC_RAM);
+  localparam int REC_CNT_W = $clog2(REC_RAM + 1);
+  localparam int REC_W = $bits(hy_record_t);
+  localparam int TAG_W_BITS = $bits(hy_read_tag_t);
+  localparam int ITEM_W = $bits(hy_sched_item_t);
 
   // ==========================================================================
   // Read issue
   // ==========================================================================
 
-  logic                     ar_valid_r;
-  hy_axi_a_t                ar_r;
-  logic                     ar_free;
-  logic                     track_ready;
-  logic                     track_push;
-  hy_read_tag_t             track_tag;
-  logic                     meta_ready;
-  logic                     meta_push;
-  logic [CREDIT_W-1:0]      credit_r;
-  logic                     rec_issue;
-  logic                     rec_pop;
+  logic                        ar_valid_r;
+  hy_axi_a_t                   ar_r;
+  logic                        ar_free;
+  logic                        track_ready;
+  logic                        track_push;
+  hy_read_tag_t                track_tag;
+  logic                        meta_ready;
+  logic                        meta_push;
+  logic         [CREDIT_W-1:0] credit_r;
+  logic                        rec_issue;
+  logic                        rec_pop;
 
-  assign ar_free     = !ar_valid_r || i_ar_ready;
+  assign ar_free = !ar_valid_r || i_ar_ready;
   assign o_req_ready = ar_free && track_ready;
 
   // Chain reads go first because every chunk waits on the one before it
@@ -83,8 +83,8 @@ module hy_tile_scheduler_reads
                   && meta_ready && (credit_r != '0);
 
   assign o_item_ready = i_item_valid && (i_item.kind_end ? meta_ready : rec_issue);
-  assign meta_push    = o_item_ready;
-  assign track_push   = (i_req_valid && o_req_ready) || rec_issue;
+  assign meta_push = o_item_ready;
+  assign track_push = (i_req_valid && o_req_ready) || rec_issue;
 
   // An entry past the heap end can only be a stale one left by a dropped
   // write. Its read goes to the heap base instead and the record is failed.
@@ -93,7 +93,7 @@ module hy_tile_scheduler_reads
   assign rec_outside = ({1'b0, i_item.rec_off} >= {6'b0, i_heap_chunks, 1'b0});
 
   always_comb begin
-    track_tag      = i_req_tag;
+    track_tag = i_req_tag;
     if (!i_req_valid) begin
       track_tag      = '0;
       track_tag.kind = READ_RECORD;
@@ -137,26 +137,26 @@ module hy_tile_scheduler_reads
   // Return routing
   // ==========================================================================
 
-  logic                     track_valid;
-  hy_read_tag_t             track_head;
-  logic [$clog2(TRACK_DEPTH+1)-1:0] track_count;
-  logic [7:0]               beat_r;
-  logic                     ret_record;
-  logic                     beat_err;
+  logic                                     track_valid;
+  hy_read_tag_t                             track_head;
+  logic         [$clog2(TRACK_DEPTH+1)-1:0] track_count;
+  logic         [                      7:0] beat_r;
+  logic                                     ret_record;
+  logic                                     beat_err;
 
   hy_fifo #(
-    .WIDTH (TAG_W_BITS),
-    .DEPTH (TRACK_DEPTH)
+      .WIDTH(TAG_W_BITS),
+      .DEPTH(TRACK_DEPTH)
   ) u_track (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_valid (track_push),
-    .o_ready (track_ready),
-    .i_data  (track_tag),
-    .o_valid (track_valid),
-    .i_ready (i_r_valid && i_r.last),
-    .o_data  (track_head),
-    .o_count (track_count)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(track_push),
+      .o_ready(track_ready),
+      .i_data (track_tag),
+      .o_valid(track_valid),
+      .i_ready(i_r_valid && i_r.last),
+      .o_data (track_head),
+      .o_count(track_count)
   );
 
   always_ff @(posedge i_clk) begin
@@ -167,23 +167,23 @@ module hy_tile_scheduler_reads
     end
   end
 
-  assign beat_err   = i_r.resp[1];
+  assign beat_err = i_r.resp[1];
   assign ret_record = i_r_valid && (track_head.kind == READ_RECORD);
 
   assign o_ret_valid = i_r_valid && (track_head.kind != READ_RECORD);
-  assign o_ret_tag   = track_head;
-  assign o_ret_beat  = BEAT_W'(beat_r);
-  assign o_ret_data  = i_r.data;
-  assign o_ret_err   = beat_err;
-  assign o_ret_last  = i_r.last;
-  assign o_axi_err   = i_r_valid && beat_err;
+  assign o_ret_tag = track_head;
+  assign o_ret_beat = BEAT_W'(beat_r);
+  assign o_ret_data = i_r.data;
+  assign o_ret_err = beat_err;
+  assign o_ret_last = i_r.last;
+  assign o_axi_err = i_r_valid && beat_err;
 
   // ==========================================================================
   // Record buffer
   // ==========================================================================
 
   logic                 rec_wr;
-  logic [REC_W-1:0]     rec_data;
+  logic [    REC_W-1:0] rec_data;
   logic                 rec_err;
   logic                 rec_err_r;
   logic [REC_PTR_W-1:0] rec_wr_ptr_r;
@@ -191,11 +191,11 @@ module hy_tile_scheduler_reads
   logic [REC_CNT_W-1:0] rec_count_r;
   logic                 rec_rd;
   logic                 rec_rd_r;
-  logic [REC_W:0]       rec_rd_data;
+  logic [      REC_W:0] rec_rd_data;
   logic                 rec_out_valid;
   logic                 rec_out_ready;
-  logic [REC_W:0]       rec_out;
-  logic [1:0]           rec_out_count;
+  logic [      REC_W:0] rec_out;
+  logic [          1:0] rec_out_count;
 
   assign rec_wr  = ret_record && i_r.last;
   assign rec_err = beat_err || rec_err_r || track_head.list;
@@ -223,16 +223,16 @@ module hy_tile_scheduler_reads
   assign rec_rd = (rec_count_r != '0) && ((rec_out_count + 2'(rec_rd_r)) < 2'(REC_OUT));
 
   hy_ram_1r1w #(
-    .WIDTH (REC_W + 1),
-    .DEPTH (REC_RAM)
+      .WIDTH(REC_W + 1),
+      .DEPTH(REC_RAM)
   ) u_rec_ram (
-    .i_clk     (i_clk),
-    .i_rd_en   (rec_rd),
-    .i_rd_addr (rec_rd_ptr_r),
-    .o_rd_data (rec_rd_data),
-    .i_wr_en   (rec_wr),
-    .i_wr_addr (rec_wr_ptr_r),
-    .i_wr_data ({rec_err, rec_data})
+      .i_clk    (i_clk),
+      .i_rd_en  (rec_rd),
+      .i_rd_addr(rec_rd_ptr_r),
+      .o_rd_data(rec_rd_data),
+      .i_wr_en  (rec_wr),
+      .i_wr_addr(rec_wr_ptr_r),
+      .i_wr_data({rec_err, rec_data})
   );
 
   always_ff @(posedge i_clk) begin
@@ -254,18 +254,18 @@ module hy_tile_scheduler_reads
   end
 
   hy_fifo #(
-    .WIDTH (REC_W + 1),
-    .DEPTH (REC_OUT)
+      .WIDTH(REC_W + 1),
+      .DEPTH(REC_OUT)
   ) u_rec_out (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_valid (rec_rd_r),
-    .o_ready (rec_out_ready),
-    .i_data  (rec_rd_data),
-    .o_valid (rec_out_valid),
-    .i_ready (rec_pop),
-    .o_data  (rec_out),
-    .o_count (rec_out_count)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(rec_rd_r),
+      .o_ready(rec_out_ready),
+      .i_data (rec_rd_data),
+      .o_valid(rec_out_valid),
+      .i_ready(rec_pop),
+      .o_data (rec_out),
+      .o_count(rec_out_count)
   );
 
   // ==========================================================================
@@ -274,36 +274,35 @@ module hy_tile_scheduler_reads
 
   // A record that failed to read is dropped with the rest of its tile's
   // entries. The tile still ends with its end item.
-  logic                              meta_valid;
-  hy_sched_item_t                    meta;
-  logic [$clog2(META_DEPTH+1)-1:0]   meta_count;
-  logic                              meta_pop;
-  logic                              drop;
-  logic                              first_r;
-  logic                              tile_drop_r;
-  logic                              work_take;
+  logic                                      meta_valid;
+  hy_sched_item_t                            meta;
+  logic           [$clog2(META_DEPTH+1)-1:0] meta_count;
+  logic                                      meta_pop;
+  logic                                      drop;
+  logic                                      first_r;
+  logic                                      tile_drop_r;
+  logic                                      work_take;
 
   hy_fifo #(
-    .WIDTH (ITEM_W),
-    .DEPTH (META_DEPTH)
+      .WIDTH(ITEM_W),
+      .DEPTH(META_DEPTH)
   ) u_meta (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_valid (meta_push),
-    .o_ready (meta_ready),
-    .i_data  (i_item),
-    .o_valid (meta_valid),
-    .i_ready (meta_pop),
-    .o_data  (meta),
-    .o_count (meta_count)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(meta_push),
+      .o_ready(meta_ready),
+      .i_data (i_item),
+      .o_valid(meta_valid),
+      .i_ready(meta_pop),
+      .o_data (meta),
+      .o_count(meta_count)
   );
 
-  assign drop         = meta_valid && !meta.kind_end && rec_out_valid
-                     && (rec_out[REC_W] || tile_drop_r);
+  assign drop = meta_valid && !meta.kind_end && rec_out_valid && (rec_out[REC_W] || tile_drop_r);
   assign o_work_valid = meta_valid && (meta.kind_end || (rec_out_valid && !drop));
-  assign work_take    = o_work_valid && i_work_ready;
-  assign meta_pop     = work_take || drop;
-  assign rec_pop      = meta_pop && !meta.kind_end;
+  assign work_take = o_work_valid && i_work_ready;
+  assign meta_pop = work_take || drop;
+  assign rec_pop = meta_pop && !meta.kind_end;
 
   always_comb begin
     o_work            = '0;
@@ -340,15 +339,25 @@ module hy_tile_scheduler_reads
   // Assertions
   // ==========================================================================
 
+  logic      ar_wait_r;
+  logic      work_wait_r;
+  hy_axi_a_t ar_last_r;
+  hy_work_t  work_last_r;
+
+  always_ff @(posedge i_clk) begin
+    ar_wait_r   <= i_rst_n && o_ar_valid && !i_ar_ready;
+    work_wait_r <= i_rst_n && o_work_valid && !i_work_ready;
+    ar_last_r   <= o_ar;
+    work_last_r <= o_work;
+  end
+
   property p_ar_hold;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      (o_ar_valid && !i_ar_ready) |=> o_ar_valid && $stable(o_ar);
+    @(posedge i_clk) disable iff (!i_rst_n) ar_wait_r |-> o_ar_valid && o_ar == ar_last_r;
   endproperty
   assert property (p_ar_hold);
 
   property p_work_hold;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      (o_work_valid && !i_work_ready) |=> o_work_valid && $stable(o_work);
+    @(posedge i_clk) disable iff (!i_rst_n) work_wait_r |-> o_work_valid && o_work == work_last_r;
   endproperty
   assert property (p_work_hold);
 
@@ -382,12 +391,16 @@ module hy_tile_scheduler_reads
   assert property (p_record_ready);
 
   property p_track_bound;
-    @(posedge i_clk) disable iff (!i_rst_n) track_count <= ($clog2(TRACK_DEPTH+1))'(TRACK_DEPTH);
+    @(posedge i_clk) disable iff (!i_rst_n) track_count <= ($clog2(
+        TRACK_DEPTH + 1
+    ))'(TRACK_DEPTH);
   endproperty
   assert property (p_track_bound);
 
   property p_meta_bound;
-    @(posedge i_clk) disable iff (!i_rst_n) meta_count <= ($clog2(META_DEPTH+1))'(META_DEPTH);
+    @(posedge i_clk) disable iff (!i_rst_n) meta_count <= ($clog2(
+        META_DEPTH + 1
+    ))'(META_DEPTH);
   endproperty
   assert property (p_meta_bound);
 `endif

@@ -5,42 +5,42 @@
 module hy_tile_scheduler_walk
   import hy_pkg::*;
 (
-  input  logic                i_clk,
-  input  logic                i_rst_n,
-  input  logic [RT_DIM_W-1:0] i_width,
-  input  logic [RT_DIM_W-1:0] i_height,
-  input  logic                i_frame_start,
-  input  logic                i_pass_start,
-  input  logic                i_pass_final,
+    input logic                i_clk,
+    input logic                i_rst_n,
+    input logic [RT_DIM_W-1:0] i_width,
+    input logic [RT_DIM_W-1:0] i_height,
+    input logic                i_frame_start,
+    input logic                i_pass_start,
+    input logic                i_pass_final,
 
-  // Listed bitmaps
-  output logic                o_map_rd,
-  output logic                o_map_group,
-  output logic [9:0]          o_map_addr,
-  input  logic [63:0]         i_map_data,
+    // Listed bitmaps
+    output logic        o_map_rd,
+    output logic        o_map_group,
+    output logic [ 9:0] o_map_addr,
+    input  logic [63:0] i_map_data,
 
-  // Tiles to render, with their listed and spilled bits
-  output logic                o_work_valid,
-  input  logic                i_work_ready,
-  output hy_tile_t            o_work_tile,
-  output logic                o_work_tile_listed,
-  output logic                o_work_group_listed,
-  output logic                o_work_spilled,
+    // Tiles to render, with their listed and spilled bits
+    output logic     o_work_valid,
+    input  logic     i_work_ready,
+    output hy_tile_t o_work_tile,
+    output logic     o_work_tile_listed,
+    output logic     o_work_group_listed,
+    output logic     o_work_spilled,
 
-  // Tiles to clear
-  output logic                o_clear_valid,
-  input  logic                i_clear_ready,
-  output hy_tile_t            o_clear_tile,
+    // Tiles to clear
+    output logic     o_clear_valid,
+    input  logic     i_clear_ready,
+    output hy_tile_t o_clear_tile,
 
-  output logic                o_busy
+    output logic o_busy
 );
 
   localparam int WORD_BITS = 64;
-  localparam int WORD_W    = $clog2(WORD_BITS);
-  localparam int SEG_W     = TILE_COORD_W - WORD_W;
-  localparam int SEGS      = 1 << SEG_W;
-  localparam int ROWS      = TILES_MAX_SIDE * SEGS;
-  localparam int ROW_W     = $clog2(ROWS);
+  localparam int WORD_W = $clog2(WORD_BITS);
+  localparam int SEG_W = TILE_COORD_W - WORD_W;
+  localparam int SEGS = 1 << SEG_W;
+  localparam int ROWS = TILES_MAX_SIDE * SEGS;
+  localparam int ROW_W = $clog2(ROWS);
   localparam int GSEG_BITS = WORD_BITS / GROUP_TILES;
 
   typedef enum logic [2:0] {
@@ -52,37 +52,37 @@ module hy_tile_scheduler_walk
     WALK_SCAN  = 3'd5
   } walk_state_e;
 
-  walk_state_e               state_r;
-  logic                      pass_pending_r;
-  logic                      final_r;
-  logic [TILE_COORD_W:0]     tiles_x_r;
-  logic [TILE_COORD_W:0]     tiles_y_r;
-  logic [TILE_COORD_W-1:0]   ty_r;
-  logic [SEG_W-1:0]          seg_r;
-  logic [ROW_W-1:0]          clear_row_r;
-  logic [ROW_W-1:0]          clear_last_r;
-  logic [WORD_BITS-1:0]      group_word_r;
-  logic [WORD_BITS-1:0]      tile_listed_r;
-  logic [WORD_BITS-1:0]      group_listed_r;
-  logic [WORD_BITS-1:0]      spilled_r;
-  logic [WORD_BITS-1:0]      visit_r;
+  walk_state_e                    state_r;
+  logic                           pass_pending_r;
+  logic                           final_r;
+  logic        [  TILE_COORD_W:0] tiles_x_r;
+  logic        [  TILE_COORD_W:0] tiles_y_r;
+  logic        [TILE_COORD_W-1:0] ty_r;
+  logic        [       SEG_W-1:0] seg_r;
+  logic        [       ROW_W-1:0] clear_row_r;
+  logic        [       ROW_W-1:0] clear_last_r;
+  logic        [   WORD_BITS-1:0] group_word_r;
+  logic        [   WORD_BITS-1:0] tile_listed_r;
+  logic        [   WORD_BITS-1:0] group_listed_r;
+  logic        [   WORD_BITS-1:0] spilled_r;
+  logic        [   WORD_BITS-1:0] visit_r;
 
   // ==========================================================================
   // Geometry
   // ==========================================================================
 
-  logic [TILE_COORD_W:0] tiles_x;
-  logic [TILE_COORD_W:0] tiles_y;
+  logic        [  TILE_COORD_W:0] tiles_x;
+  logic        [  TILE_COORD_W:0] tiles_y;
 
   assign tiles_x = (TILE_COORD_W + 1)'((i_width + RT_DIM_W'(TILE_PX - 1)) >> TILE_LOG2);
   assign tiles_y = (TILE_COORD_W + 1)'((i_height + RT_DIM_W'(TILE_PX - 1)) >> TILE_LOG2);
 
   // Tiles of this segment inside the render target
-  logic [TILE_COORD_W:0]  seg_first;
-  logic [TILE_COORD_W:0]  seg_left;
-  logic [WORD_BITS-1:0]   range_mask;
-  logic                   last_seg;
-  logic                   last_row;
+  logic [TILE_COORD_W:0] seg_first;
+  logic [TILE_COORD_W:0] seg_left;
+  logic [ WORD_BITS-1:0] range_mask;
+  logic                  last_seg;
+  logic                  last_row;
 
   assign seg_first = {1'b0, seg_r, {WORD_W{1'b0}}};
   assign seg_left  = tiles_x_r - seg_first;
@@ -103,7 +103,7 @@ module hy_tile_scheduler_walk
   // clear ends waits for it.
   logic                 spill_rd;
   logic                 spill_wr;
-  logic [ROW_W-1:0]     spill_wr_row;
+  logic [    ROW_W-1:0] spill_wr_row;
   logic [WORD_BITS-1:0] spill_wr_data;
   logic [WORD_BITS-1:0] spill_rd_data;
   logic [WORD_BITS-1:0] group_spread;
@@ -124,16 +124,16 @@ module hy_tile_scheduler_walk
   assign spill_wr_data = (state_r == WALK_CLEAR) ? '0 : (spill_rd_data | listed);
 
   hy_ram_1r1w #(
-    .WIDTH (WORD_BITS),
-    .DEPTH (ROWS)
+      .WIDTH(WORD_BITS),
+      .DEPTH(ROWS)
   ) u_spilled (
-    .i_clk     (i_clk),
-    .i_rd_en   (spill_rd),
-    .i_rd_addr ({ty_r, seg_r}),
-    .o_rd_data (spill_rd_data),
-    .i_wr_en   (spill_wr),
-    .i_wr_addr (spill_wr_row),
-    .i_wr_data (spill_wr_data)
+      .i_clk    (i_clk),
+      .i_rd_en  (spill_rd),
+      .i_rd_addr({ty_r, seg_r}),
+      .o_rd_data(spill_rd_data),
+      .i_wr_en  (spill_wr),
+      .i_wr_addr(spill_wr_row),
+      .i_wr_data(spill_wr_data)
   );
 
   // ==========================================================================
@@ -148,7 +148,7 @@ module hy_tile_scheduler_walk
   // Scan
   // ==========================================================================
 
-  logic [WORD_W-1:0]    pick;
+  logic [   WORD_W-1:0] pick;
   logic                 pick_listed;
   logic                 pick_spilled;
   logic                 pick_work;
@@ -277,10 +277,10 @@ module hy_tile_scheduler_walk
       end
     end
     if (state_r == WALK_MASK) begin
-      tile_listed_r  <= i_map_data & range_mask;
+      tile_listed_r <= i_map_data & range_mask;
       group_listed_r <= group_spread & range_mask;
       spilled_r <= spill_rd_data & range_mask;
-      visit_r   <= visit;
+      visit_r <= visit;
     end else if (state_r == WALK_SCAN && pick_taken) begin
       visit_r <= visit_left;
     end
@@ -310,15 +310,26 @@ module hy_tile_scheduler_walk
   endproperty
   assert property (p_tile_in_range);
 
+  logic     work_wait_r;
+  logic     clear_wait_r;
+  hy_tile_t work_tile_last_r;
+  hy_tile_t clear_tile_last_r;
+
+  always_ff @(posedge i_clk) begin
+    work_wait_r <= i_rst_n && o_work_valid && !i_work_ready;
+    clear_wait_r <= i_rst_n && o_clear_valid && !i_clear_ready;
+    work_tile_last_r <= o_work_tile;
+    clear_tile_last_r <= o_clear_tile;
+  end
+
   property p_work_hold;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      (o_work_valid && !i_work_ready) |=> o_work_valid && $stable(o_work_tile);
+    @(posedge i_clk) disable iff (!i_rst_n) work_wait_r |-> o_work_valid && o_work_tile == work_tile_last_r;
   endproperty
   assert property (p_work_hold);
 
   property p_clear_hold;
     @(posedge i_clk) disable iff (!i_rst_n)
-      (o_clear_valid && !i_clear_ready) |=> o_clear_valid && $stable(o_clear_tile);
+      clear_wait_r |-> o_clear_valid && o_clear_tile == clear_tile_last_r;
   endproperty
   assert property (p_clear_hold);
 
