@@ -38,6 +38,8 @@ struct Options {
   int      ready_pct  = 70;     // AW, W, AR ready and beat valid probability
   int      max_lat    = 30;     // response latency bound in clocks
   int      min_rewrites = 0;    // heap beats written again after a refill
+  int      tile_span  = 0;      // tiles from one run of indices, 0 draws them anywhere
+  int      min_shared_reads = 0; // header reads of a beat with a write outstanding
   bool     rate       = false;  // two-entry beats on an 8x8 block of hot tiles
   double   min_rate   = 0.0;    // entries per clock the rate run must reach
   bool     verbose    = false;
@@ -194,6 +196,7 @@ class Bench {
   bool                 reset_done_seen_ = false;
   int                  exhaustions_ = 0;
   uint64_t             writes_seen_ = 0, partial_beats_ = 0, rewrites_ = 0;
+  uint64_t             shared_reads_ = 0;
   std::set<uint64_t>   heap_beats_;
   uint64_t             first_accept_ = 0, last_accept_ = 0, accepted_beats_ = 0;
   size_t               rate_start_ = 0;
@@ -322,6 +325,19 @@ void Bench::step() {
     bool in_tile  = addr >= tile_base_ && addr + DW_BYTES <= tile_base_ + 8 * 65536;
     bool in_group = addr >= group_base_ && addr + DW_BYTES <= group_base_ + 8 * 4096;
     CHECK(in_tile || in_group, "AR address 0x%llx outside header tables", (unsigned long long)addr);
+    // A write to some word of this beat is outstanding when its address was
+    // accepted and its response has not returned
+    bool shared = false;
+    for (auto& pw : aw_q_) {
+      if (addr < pw.addr + uint64_t(pw.data.size() / DW_BYTES + pw.beats_left) * DW_BYTES &&
+          pw.addr < addr + DW_BYTES) {
+        shared = true;
+      }
+    }
+    for (int b = 0; b < DW_BYTES; b++) {
+      if (busy_bytes_.count(addr + b)) shared = true;
+    }
+    if (shared) shared_reads_++;
     Response rsp{};
     rsp.time  = now_ + 1 + rng_() % opt_.max_lat;
     if (!r_q_.empty() && rsp.time < r_q_.back().time) rsp.time = r_q_.back().time;
@@ -497,7 +513,10 @@ void Bench::flush_and_check() {
 
 std::vector<Beat> Bench::make_frame(int frame) {
   std::vector<uint32_t> tiles, groups;
-  for (int i = 0; i < opt_.tiles; i++) tiles.push_back(uint32_t(rng_() % 65536));
+  uint32_t first_tile = opt_.tile_span ? uint32_t(rng_() % (65536 - opt_.tile_span)) : 0;
+  for (int i = 0; i < opt_.tiles; i++) {
+    tiles.push_back(opt_.tile_span ? first_tile + uint32_t(rng_() % opt_.tile_span) : uint32_t(rng_() % 65536));
+  }
   for (int i = 0; i < opt_.groups; i++) groups.push_back((1u << 16) | uint32_t(rng_() % 4096));
   // Some frames reuse a few keys heavily, so lists grow long
   int hot = frame % 2 ? 4 : int(tiles.size());
@@ -675,6 +694,8 @@ int Bench::run() {
   }
   CHECK(rewrites_ >= uint64_t(opt_.min_rewrites), "only %llu heap beats written again after a refill",
         (unsigned long long)rewrites_);
+  CHECK(shared_reads_ >= uint64_t(opt_.min_shared_reads),
+        "only %llu header reads of a beat with a write outstanding", (unsigned long long)shared_reads_);
   if (opt_.rate) {
     double clocks = double(last_accept_ - first_accept_ + 1);
     double rate = 2.0 * double(accepted_beats_) / clocks;
@@ -683,10 +704,10 @@ int Bench::run() {
     CHECK(rate >= opt_.min_rate, "rate %.3f below %.3f entries per clock", rate, opt_.min_rate);
   }
   std::printf("seed %llu: %d frames, %d exhaustions, %llu writes (%llu partial beats, %llu beats rewritten), "
-              "%llu clocks, %d errors\n",
+              "%llu header reads beside an outstanding write, %llu clocks, %d errors\n",
               (unsigned long long)opt_.seed, opt_.frames, exhaustions_, (unsigned long long)writes_seen_,
-              (unsigned long long)partial_beats_, (unsigned long long)rewrites_, (unsigned long long)now_,
-              g_errors);
+              (unsigned long long)partial_beats_, (unsigned long long)rewrites_,
+              (unsigned long long)shared_reads_, (unsigned long long)now_, g_errors);
   return g_errors ? 1 : 0;
 }
 
@@ -712,6 +733,8 @@ int main(int argc, char** argv) {
     else if (const char* v = value("--ready=")) opt.ready_pct = std::atoi(v);
     else if (const char* v = value("--latency=")) opt.max_lat = std::atoi(v);
     else if (const char* v = value("--min-rewrites=")) opt.min_rewrites = std::atoi(v);
+    else if (const char* v = value("--tile-span=")) opt.tile_span = std::atoi(v);
+    else if (const char* v = value("--min-shared-reads=")) opt.min_shared_reads = std::atoi(v);
     else if (arg == "--rate") opt.rate = true;
     else if (const char* v = value("--min-rate=")) opt.min_rate = std::atof(v);
     else if (arg == "--verbose") opt.verbose = true;

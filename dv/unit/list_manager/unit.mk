@@ -26,6 +26,7 @@ LM_SETS_s16w2 := 16
 LM_WAYS_s16w2 := 2
 
 LM_SEEDS  ?= 1 2 3 4 5 6
+LM_SHARED_SEEDS ?= 1 2 3
 
 .PHONY: test-list-manager
 
@@ -46,6 +47,8 @@ LM_BINS := $(foreach b,$(BUILDS),$(foreach c,$(LM_CONFIGS),$(LM_OUT)/$(b)_$(c)/t
 # refills, evictions and flushes all occur. The smallest cache must write
 # beats again after a refill, the case where write strobes matter. The
 # rate run must take a two-entry beat every clock once the tiles hit.
+# The shared runs draw neighbouring tiles, so header refills read beats
+# whose other headers are still being written, and must see that case.
 test-list-manager: $(LM_BINS)
 	@fail=0; \
 	for bin in $(LM_BINS); do \
@@ -56,6 +59,17 @@ test-list-manager: $(LM_BINS)
 	      echo "PASS $$bin seed $$seed: $$(tail -1 $$bin.seed$$seed.log)"; \
 	    else \
 	      echo "FAIL $$bin seed $$seed (log $$bin.seed$$seed.log)"; tail -5 $$bin.seed$$seed.log; fail=1; \
+	    fi; \
+	  done; \
+	done; \
+	for bin in $(filter %_s2w1/tb_list_manager %_s4w2/tb_list_manager,$(LM_BINS)); do \
+	  for seed in $(LM_SHARED_SEEDS); do \
+	    log=$$bin.shared$$seed.log; \
+	    if $$bin --seed=$$seed --frames=3 --triangles=1500 --tile-span=48 --min-shared-reads=1 \
+	         $(LM_RUN) > $$log 2>&1; then \
+	      echo "PASS $$bin shared seed $$seed: $$(tail -1 $$log)"; \
+	    else \
+	      echo "FAIL $$bin shared seed $$seed (log $$log)"; tail -5 $$log; fail=1; \
 	    fi; \
 	  done; \
 	done; \
