@@ -110,6 +110,9 @@ module hy_control_queue
   logic         [STATE_IDX_W-1:0] stage_addr;
   logic         [      ROW_W-1:0] stage_wr_row;
   logic         [      ROW_W-1:0] stage_rd_row;
+  logic         [      ROW_W-1:0] stage_row;
+  logic         [     STATES-1:0] stage_written_r;
+  logic                           stage_rd_written_r;
   logic         [           31:0] stage_old_word;
   logic         [           31:0] stage_new_word;
 
@@ -122,15 +125,18 @@ module hy_control_queue
   logic                           push_done_r;
   logic                           push_rd;
 
-  assign push_rd = push_active_r && !push_row_r[STATE_IDX_W];
+  assign push_rd        = push_active_r && !push_row_r[STATE_IDX_W];
 
-  assign stage_old_word = stage_rd_row[32*stage_word_r+:32];
+  // A row never written since reset reads as zero, because the macro
+  // cannot be cleared in reset
+  assign stage_row      = stage_rd_written_r ? stage_rd_row : '0;
+  assign stage_old_word = stage_row[32*stage_word_r+:32];
 
   always_comb begin
     for (int b = 0; b < 4; b++) begin
       stage_new_word[8*b+:8] = stage_strb_r[b] ? stage_wdata_r[8*b+:8] : stage_old_word[8*b+:8];
     end
-    stage_wr_row = stage_rd_row;
+    stage_wr_row = stage_row;
     stage_wr_row[32*stage_word_r+:32] = stage_new_word;
   end
 
@@ -162,6 +168,17 @@ module hy_control_queue
       .i_wr_data(stage_wr_row),
       .o_rd_data(stage_rd_row)
   );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_written_r    <= '0;
+      stage_rd_written_r <= 1'b0;
+    end else if (stage_we) begin
+      stage_written_r[stage_addr] <= 1'b1;
+    end else if (stage_en) begin
+      stage_rd_written_r <= stage_written_r[stage_addr];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -250,7 +267,7 @@ module hy_control_queue
       .i_en     (slot_en),
       .i_we     (slot_we),
       .i_addr   (slot_addr),
-      .i_wr_data(stage_rd_row),
+      .i_wr_data(stage_row),
       .o_rd_data(slot_rd_row)
   );
 
