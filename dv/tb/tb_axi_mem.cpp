@@ -128,7 +128,9 @@ void AxiMemory::accept_read(const AxiPins& pins, uint64_t now) {
   burst.address = low;
   burst.len     = len;
   burst.resp    = response_hook ? response_hook(false, pins.arid, low, len) : 0;
-  burst.due     = now + latency(config_.read_latency_min, config_.read_latency_max);
+  burst.due     = now + ((config_.slow_read_ids >> pins.arid) & 1u
+                             ? latency(config_.read_latency_min, config_.read_latency_max)
+                             : 1);
   burst.sent    = 0;
   burst.data.resize(bytes);
   for (uint64_t offset = 0; offset < bytes; offset++) burst.data[offset] = memory_.read8(low + offset);
@@ -208,7 +210,10 @@ void AxiMemory::accept_write_address(const AxiPins& pins) {
   write->address = pins.awaddr;
   write->len     = pins.awlen & 0xF;
   write->resp    = response_hook ? response_hook(true, pins.awid, pins.awaddr, write->len) : 0;
-  if (write->resp) stats_.errors_write++;
+  if (write->resp) {
+    stats_.errors_write++;
+    failed_writes.push_back({write->address, static_cast<uint64_t>(write->len + 1) * config_.bus_bytes});
+  }
   write_data_order_.push_back(write);
   writes_by_id_[write->id].push_back(write);
   writes_[write->serial] = write;
@@ -364,6 +369,7 @@ void AxiMemory::clock(AxiPins& pins, uint64_t now, bool active) {
   pins.awready = random_.chance(config_.aw_ready);
   pins.wready  = random_.chance(config_.w_ready);
   pins.arready = random_.chance(config_.ar_ready);
+  if (write_hold && write_hold(now + 1)) pins.awready = pins.wready = false;
   if (!(pins.rvalid && !pins.rready) || r) drive_read(pins, now);
   if (!(pins.bvalid && !pins.bready) || b) drive_response(pins, now);
 }

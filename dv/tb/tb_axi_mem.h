@@ -88,6 +88,7 @@ struct AxiConfig {
   double   ar_ready          = 1.0;
   int      read_latency_min  = 1;
   int      read_latency_max  = 1;
+  uint32_t slow_read_ids     = 0xF;  // other IDs read back in one clock
   int      write_latency_min = 1;
   int      write_latency_max = 1;
   double   r_gap             = 0.0;
@@ -137,9 +138,27 @@ class AxiMemory {
   const AxiStats&  stats() const { return stats_; }
   int              reads_outstanding() const { return reads_out_; }
   int              writes_outstanding() const { return static_cast<int>(writes_.size()); }
+  int              writes_outstanding(uint32_t id) const {
+    auto queue = writes_by_id_.find(id);
+    return queue == writes_by_id_.end() ? 0 : static_cast<int>(queue->second.size());
+  }
+  int              reads_outstanding(uint32_t id) const {
+    auto queue = reads_.find(id);
+    return queue == reads_.end() ? 0 : static_cast<int>(queue->second.size());
+  }
+
+  // Byte ranges of write bursts answered with an error, so never written
+  struct Range {
+    uint64_t address;
+    uint64_t bytes;
+  };
 
   ResponseHook response_hook;
   ByteCheck    write_check;
+
+  // AWREADY and WREADY stay low while this returns true
+  std::function<bool(uint64_t now)> write_hold;
+  std::vector<Range>                failed_writes;
   bool         trace = false;
 
  private:

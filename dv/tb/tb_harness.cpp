@@ -219,6 +219,11 @@ void Harness::check_reset_outputs() {
 // ============================================================================
 
 void Harness::clock_models(bool active) {
+  bool stalled = false;
+  for (size_t lane = 0; lane < lanes.size(); lane++) {
+    stalled |= shader_[lane].req_valid && !shader_[lane].req_ready;
+  }
+  if (active && stalled) shader_stalls++;
   memory.clock(axi_, cycle_, active);
   for (size_t lane = 0; lane < lanes.size(); lane++) lanes[lane].clock(shader_[lane], cycle_, active);
   stream.clock(stream_pins_, cycle_, active);
@@ -252,6 +257,7 @@ void Harness::step() {
 void Harness::reset(int cycles) {
   in_reset_        = true;
   reset_edge_seen_ = false;
+  shader_stalls    = 0;
   memory.reset();
   for (auto& lane : lanes) lane.reset();
   for (int cycle = 0; cycle < cycles; cycle++) step();

@@ -66,6 +66,9 @@ class Harness {
   uint64_t stall_limit = 100000;
   bool     irq         = false;
 
+  // Clocks since reset with a shader request valid and not ready on any lane
+  uint64_t shader_stalls = 0;
+
   std::function<void(uint64_t now)> on_cycle;
 
  private:

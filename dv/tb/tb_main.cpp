@@ -57,6 +57,12 @@ int main(int argc, char** argv) {
     return 2;
   }
 
+  // Every run starts the design from random register contents
+  if (context->randReset() != 2) {
+    fprintf(stderr, "FAIL %s: run with +verilator+rand+reset+2\n", name);
+    return 1;
+  }
+
   auto start = std::chrono::steady_clock::now();
   Harness harness(context.get(), seed * 0x9E3779B97F4A7C15ull + 17);
   Session session(harness);

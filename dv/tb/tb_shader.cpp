@@ -35,12 +35,16 @@ void ShaderLane::clock(ShaderPins& pins, uint64_t now, bool active) {
   if (response) {
     if (foreign_holding_) {
       foreign_sent++;
+    } else if (stray_holding_) {
+      stray_sent++;
     } else {
       tags_.lane_of.erase(pins.rsp.tag);
       responses_++;
+      if (returned) returned(lane_, held_request_, now);
     }
     holding_         = false;
     foreign_holding_ = false;
+    stray_holding_   = false;
     last_progress_   = now;
   }
 
@@ -65,7 +69,9 @@ void ShaderLane::clock(ShaderPins& pins, uint64_t now, bool active) {
     if (observe) observe(lane_, req, now);
 
     Pending entry;
-    entry.due = now + random_.range(config_.latency_min, config_.latency_max);
+    entry.due       = now + random_.range(config_.latency_min, config_.latency_max);
+    entry.requested = now;
+    entry.request   = req;
     if (compute) {
       entry.response = compute(lane_, req, now);
     } else {
@@ -88,14 +94,29 @@ void ShaderLane::clock(ShaderPins& pins, uint64_t now, bool active) {
     pins.rsp_valid = false;
     std::vector<size_t> due;
     for (size_t index = 0; index < pending_.size(); index++) {
-      if (pending_[index].due <= now) due.push_back(index);
+      const Pending& entry = pending_[index];
+      if (entry.due > now) continue;
+      if (release && !release(lane_, entry.request, entry.requested, now)) continue;
+      due.push_back(index);
     }
     if (!due.empty()) {
       size_t pick    = due[random_.below(static_cast<uint32_t>(due.size()))];
       pins.rsp       = pending_[pick].response;
+      held_request_  = pending_[pick].request;
       pins.rsp_valid = true;
       holding_       = true;
       pending_.erase(pending_.begin() + static_cast<long>(pick));
+    } else if (stray > 0 && random_.chance(stray)) {
+      // A tag at no lane's shader, and not the one being requested now
+      uint32_t tag = random_.below(static_cast<uint32_t>(config_.tags));
+      if (!tags_.lane_of.count(tag) && !(pins.req_valid && pins.req.tag == tag)) {
+        pins.rsp         = ShaderResponse{};
+        pins.rsp.tag     = tag;
+        pins.rsp.discard = 0xF;
+        pins.rsp_valid   = true;
+        holding_         = true;
+        stray_holding_   = true;
+      }
     } else if (foreign > 0 && random_.chance(foreign)) {
       // A tag in flight on another lane, which the block must ignore here
       for (const auto& entry : tags_.lane_of) {
@@ -116,6 +137,7 @@ void ShaderLane::reset() {
   pending_.clear();
   holding_         = false;
   foreign_holding_ = false;
+  stray_holding_   = false;
   last_stall_ = false;
   for (auto iterator = tags_.lane_of.begin(); iterator != tags_.lane_of.end();) {
     if (iterator->second == lane_) {

@@ -57,6 +57,8 @@ class ShaderLane {
  public:
   using Compute = std::function<ShaderResponse(int lane, const ShaderRequest&, uint64_t now)>;
   using Observe = std::function<void(int lane, const ShaderRequest&, uint64_t now)>;
+  using Release = std::function<bool(int lane, const ShaderRequest&, uint64_t requested,
+                                     uint64_t now)>;
 
   ShaderLane(int lane, Random& random, const ShaderConfig& config, ShaderTags& tags)
       : lane_(lane), random_(random), config_(config), tags_(tags) {}
@@ -76,13 +78,19 @@ class ShaderLane {
 
   Compute  compute;
   Observe  observe;
+  Observe  returned;
+  Release  release;
   bool     trace   = false;
   double   foreign = 0.0;
+  double   stray   = 0.0;
   uint64_t foreign_sent = 0;
+  uint64_t stray_sent   = 0;
 
  private:
   struct Pending {
     uint64_t       due;
+    uint64_t       requested;
+    ShaderRequest  request;
     ShaderResponse response;
   };
 
@@ -93,6 +101,8 @@ class ShaderLane {
   std::vector<Pending> pending_;
   bool          holding_       = false;
   bool          foreign_holding_ = false;
+  bool          stray_holding_   = false;
+  ShaderRequest held_request_    = {};
   bool          ready_low_seen_ = false;
   bool          first_clock_    = false;
   bool          last_stall_    = false;

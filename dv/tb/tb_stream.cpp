@@ -20,6 +20,7 @@ void StreamDriver::clock(StreamPins& pins, uint64_t now, bool active) {
 
   if (pins.tvalid && pins.tready) {
     const StreamBeat& beat = queue_.front();
+    if (!accepted) first_accept = now;
     accepted++;
     last_progress = now;
     frame         = beat.frame;

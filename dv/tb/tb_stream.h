@@ -47,6 +47,7 @@ class StreamDriver {
   double   gap           = 0.0;
   Accept   on_accept;
   uint64_t accepted      = 0;
+  uint64_t first_accept  = 0;
   uint64_t last_progress = 0;
   int      frame         = -1;
 
