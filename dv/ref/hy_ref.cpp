@@ -655,6 +655,10 @@ Expected run_frame(const Build& b, const Frame& f) {
           x.tri_culled++;
         } else {
           Binned bins = bin_triangle(g, t);
+          if (!bins.tiles.empty() || !bins.groups.empty()) {
+            if (state_needs_late(st)) x.late_states = true;
+            if (st.depth_test && st.depth_func != 7) x.coarse_states = true;
+          }
           for (uint32_t tile : bins.tiles) x.tile_lists[tile].push_back(my_seq);
           for (uint32_t group : bins.groups) x.group_lists[group].push_back(my_seq);
           x.tile_entries  += bins.tiles.size();
@@ -720,6 +724,7 @@ Expected run_frame(const Build& b, const Frame& f) {
         int64_t y_hi = std::min<int64_t>((int64_t)py_end - 1, (t.by1 >> 8) - (int64_t)T * ty);
 
         std::vector<bool> quad_hit((T / 2) * (T / 2), false);
+        std::vector<bool> quad_survive((T / 2) * (T / 2), false);
         bool any = false;
 
         for (int64_t py = y_lo; py <= y_hi; py++)
@@ -741,8 +746,21 @@ Expected run_frame(const Build& b, const Frame& f) {
 
             // Discard is only returned for states with shader_may_discard.
             // Such a pixel is either late (skipped before the test) or early
-            // with no depth or stencil write, so skipping it whole is exact.
-            if ((so.discard >> p) & 1) continue;
+            // with no depth or stencil write, so only its early survival is
+            // counted and nothing is written.
+            if ((so.discard >> p) & 1) {
+              for (int k = 0; k < 4 && !late; k++) {
+                if (!((cov >> k) & 1)) continue;
+                uint32_t w = word_index((uint32_t)px, (uint32_t)py, k);
+                uint8_t stencil = (uint8_t)(buf_ds[w] >> 24);
+                bool pass = !st.stencil_en ||
+                            compare(face.func, face.ref & face.compare_mask, stencil & face.compare_mask);
+                uint32_t z = sample_depth(t, a.plane, T, tx, ty, (uint32_t)px, (uint32_t)py, k);
+                if (pass && st.depth_test && !compare(st.depth_func, z, buf_ds[w] & 0xFFFFFF)) pass = false;
+                if (pass) quad_survive[(py / 2) * (T / 2) + px / 2] = true;
+              }
+              continue;
+            }
 
             for (int k = 0; k < 4; k++) {
               if (!((cov >> k) & 1)) continue;
@@ -771,14 +789,31 @@ Expected run_frame(const Build& b, const Frame& f) {
                 if (st.depth_test && st.depth_write) stored_z = z;
               }
               buf_ds[w] = ((uint32_t)stencil << 24) | stored_z;
+              if (pass) quad_survive[(py / 2) * (T / 2) + px / 2] = true;
 
               if (pass) buf_color[w] = blend_sample(st, d.rgb10a2, buf_color[w], so.color[p]);
             }
           }
 
         if (!any) x.empty_entries++;
-        for (bool hit : quad_hit) x.quads_rasterized += hit ? 1 : 0;
+        for (size_t q = 0; q < quad_hit.size(); q++) {
+          if (!quad_hit[q]) continue;
+          x.quads_rasterized++;
+          if (!late && !quad_survive[q]) {
+            x.quads_killed++;
+            continue;
+          }
+          x.quads_issued++;
+          x.quads_retired++;
+          uint32_t qx = T * tx + 2 * (uint32_t)(q % (T / 2));
+          uint32_t qy = T * ty + 2 * (uint32_t)(q / (T / 2));
+          if (st.shader_may_discard && shade(s, t.state_id, qx, qy, f.states[t.state_id]).discard) {
+            x.quads_discarded++;
+          }
+        }
       }
+
+      x.tiles_rendered++;
 
       // Resolve
       for (uint32_t py = 0; py < py_end; py++)

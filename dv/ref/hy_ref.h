@@ -102,6 +102,15 @@ struct Expected {
   // Quads with nonempty raster coverage, summed over every tile work item
   uint64_t quads_rasterized;
 
+  // Quad counts with every early-capable quad tested early and no block
+  // rejected by the coarse test. They are exact only when no listed state
+  // needs the late test and none has a depth test other than ALWAYS.
+  uint64_t quads_killed, quads_issued, quads_discarded, quads_retired;
+  bool     late_states, coarse_states;
+
+  // Single pass: every tile of the target, and no partial render
+  uint64_t tiles_rendered, partial_renders;
+
   // A listed triangle's state has blending enabled with an undefined
   // equation or factor code, so the image is not specified
   bool uses_reserved_codes;

@@ -590,6 +590,7 @@ bool Session::check_counters(const std::vector<int>& indices) {
   std::vector<uint64_t> values;
   read_counters(values);
   uint64_t want[reg::COUNTER_COUNT] = {};
+  bool     late = false, coarse = false;
   for (int index : indices) {
     const hy_ref::Expected& expected = frames[index].expected;
     if (!frames[index].single_pass) return true;
@@ -600,31 +601,104 @@ bool Session::check_counters(const std::vector<int>& indices) {
     want[reg::CNT_GROUP_ENTRIES] += expected.group_entries;
     want[reg::CNT_EMPTY_ENTRIES] += expected.empty_entries;
     want[reg::CNT_QUADS_RASTER] += expected.quads_rasterized;
+    want[reg::CNT_QUADS_KILLED] += expected.quads_killed;
+    want[reg::CNT_QUADS_ISSUED] += expected.quads_issued;
+    want[reg::CNT_QUADS_DISCARD] += expected.quads_discarded;
+    want[reg::CNT_QUADS_RETIRED] += expected.quads_retired;
+    want[reg::CNT_TILES] += expected.tiles_rendered;
+    want[reg::CNT_PARTIALS] += expected.partial_renders;
+    late |= expected.late_states;
+    coarse |= expected.coarse_states;
   }
+
+  // Bus counts as seen by the testbench's own port models
+  const AxiStats& axi = harness_.memory.stats();
+  want[reg::CNT_AXI_READS]    = axi.read_beats;
+  want[reg::CNT_AXI_WRITES]   = axi.write_beats;
+  want[reg::CNT_SHADER_STALL] = harness_.shader_stalls;
+
   struct Named {
     int         counter;
     const char* name;
+    bool        exact;
   };
-  const Named checked[] = {
-      {reg::CNT_TRI_RECEIVED, "triangles received"},   {reg::CNT_TRI_CULLED, "triangles culled"},
-      {reg::CNT_TRI_MALFORMED, "triangles malformed"}, {reg::CNT_TILE_ENTRIES, "tile entries"},
-      {reg::CNT_GROUP_ENTRIES, "group entries"},       {reg::CNT_EMPTY_ENTRIES, "empty entries"},
-      {reg::CNT_QUADS_RASTER, "quads rasterized"},
+  bool         quads_exact = !late && !coarse;
+  const Named  checked[] = {
+      {reg::CNT_TRI_RECEIVED, "triangles received", true},
+      {reg::CNT_TRI_CULLED, "triangles culled", true},
+      {reg::CNT_TRI_MALFORMED, "triangles malformed", true},
+      {reg::CNT_TILE_ENTRIES, "tile entries", true},
+      {reg::CNT_GROUP_ENTRIES, "group entries", true},
+      {reg::CNT_EMPTY_ENTRIES, "empty entries", true},
+      {reg::CNT_COARSE, "coarse rejected blocks", !coarse},
+      {reg::CNT_QUADS_RASTER, "quads rasterized", true},
+      {reg::CNT_QUADS_KILLED, "quads killed early", quads_exact},
+      {reg::CNT_QUADS_ISSUED, "quads issued", quads_exact},
+      {reg::CNT_QUADS_DISCARD, "quads with a discarded pixel", quads_exact},
+      {reg::CNT_QUADS_RETIRED, "quads retired", quads_exact},
+      {reg::CNT_TILES, "tiles rendered", true},
+      {reg::CNT_PARTIALS, "partial renders", true},
+      {reg::CNT_AXI_READS, "AXI read beats", true},
+      {reg::CNT_AXI_WRITES, "AXI write beats", true},
+      {reg::CNT_SHADER_STALL, "shader request stall clocks", true},
   };
   bool good = true;
+  auto fail = [&](const std::string& text) {
+    good = false;
+    Log::error("counter", text);
+  };
+  for (const Named& item : checked) {
+    if (item.exact && values[item.counter] != want[item.counter]) {
+      fail(format("%s %llu, expected %llu", item.name,
+                  static_cast<unsigned long long>(values[item.counter]),
+                  static_cast<unsigned long long>(want[item.counter])));
+    }
+  }
+
+  // Demotion turns early kills into requests, and coarse rejection removes
+  // quads before the early test, so only bounds hold then
+  uint64_t killed = values[reg::CNT_QUADS_KILLED], issued = values[reg::CNT_QUADS_ISSUED];
+  if (values[reg::CNT_QUADS_RETIRED] != issued) {
+    fail(format("quads retired %llu, issued %llu", static_cast<unsigned long long>(values[reg::CNT_QUADS_RETIRED]),
+                static_cast<unsigned long long>(issued)));
+  }
+  if (killed + issued > values[reg::CNT_QUADS_RASTER]) {
+    fail(format("quads killed %llu and issued %llu exceed those rasterized", static_cast<unsigned long long>(killed),
+                static_cast<unsigned long long>(issued)));
+  }
+  if (!quads_exact && !coarse &&
+      (issued < want[reg::CNT_QUADS_ISSUED] || killed > want[reg::CNT_QUADS_KILLED] ||
+       values[reg::CNT_QUADS_DISCARD] < want[reg::CNT_QUADS_DISCARD])) {
+    fail(format("quads issued %llu, killed %llu, discarding %llu outside the bounds %llu, %llu, %llu",
+                static_cast<unsigned long long>(issued), static_cast<unsigned long long>(killed),
+                static_cast<unsigned long long>(values[reg::CNT_QUADS_DISCARD]),
+                static_cast<unsigned long long>(want[reg::CNT_QUADS_ISSUED]),
+                static_cast<unsigned long long>(want[reg::CNT_QUADS_KILLED]),
+                static_cast<unsigned long long>(want[reg::CNT_QUADS_DISCARD])));
+  }
+  if (issued != shader_requests) {
+    fail(format("quads issued %llu, the shader saw %llu requests", static_cast<unsigned long long>(issued),
+                static_cast<unsigned long long>(shader_requests)));
+  }
+
+  // A frame is active at least from its first triangle to its last bus
+  // transfer, and never longer than the run. Between two queued frames the
+  // next one may take a few clocks to load.
+  uint64_t active = values[reg::CNT_ACTIVE];
+  uint64_t span   = axi.last_progress - harness_.stream.first_accept;
+  uint64_t slack  = 100 * indices.size();
+  if (active + slack < span || active > harness_.now()) {
+    fail(format("active clocks %llu, expected %llu to %llu", static_cast<unsigned long long>(active),
+                static_cast<unsigned long long>(span > slack ? span - slack : 0),
+                static_cast<unsigned long long>(harness_.now())));
+  }
+
   std::string all;
   for (int counter = 0; counter < reg::COUNTER_COUNT; counter++) {
     all += format(" %llu", static_cast<unsigned long long>(values[counter]));
   }
-  for (const Named& item : checked) {
-    if (values[item.counter] != want[item.counter]) {
-      good = false;
-      Log::error("counter", format("%s %llu, expected %llu", item.name,
-                                   static_cast<unsigned long long>(values[item.counter]),
-                                   static_cast<unsigned long long>(want[item.counter])));
-    }
-  }
-  if (!good) printf("  counters 0x100 to 0x188:%s\n", all.c_str());
+  printf("  counters 0x100 to 0x188:%s%s\n", all.c_str(),
+         quads_exact ? "" : " (quad counts checked against bounds)");
   return good;
 }
 

@@ -49,16 +49,24 @@ constexpr uint32_t CLEAR_DS       = 0x084;
 constexpr uint32_t COUNTERS       = 0x100;
 constexpr uint32_t STATE          = 0x1000;
 
+constexpr int CNT_ACTIVE        = 0;
 constexpr int CNT_TRI_RECEIVED  = 1;
 constexpr int CNT_TRI_CULLED    = 2;
 constexpr int CNT_TRI_MALFORMED = 3;
 constexpr int CNT_TILE_ENTRIES  = 4;
 constexpr int CNT_GROUP_ENTRIES = 5;
 constexpr int CNT_EMPTY_ENTRIES = 6;
+constexpr int CNT_COARSE        = 7;
 constexpr int CNT_QUADS_RASTER  = 8;
 constexpr int CNT_QUADS_KILLED  = 9;
 constexpr int CNT_QUADS_ISSUED  = 10;
+constexpr int CNT_QUADS_DISCARD = 11;
+constexpr int CNT_QUADS_RETIRED = 12;
+constexpr int CNT_TILES         = 13;
 constexpr int CNT_PARTIALS      = 14;
+constexpr int CNT_AXI_READS     = 15;
+constexpr int CNT_AXI_WRITES    = 16;
+constexpr int CNT_SHADER_STALL  = 17;
 constexpr int COUNTER_COUNT     = 18;
 }  // namespace reg
 

@@ -17,100 +17,8 @@ namespace {
 // Helpers
 // ============================================================================
 
-constexpr uint32_t FUNC_LESS   = 1;
-constexpr uint32_t FUNC_EQUAL  = 2;
-constexpr uint32_t FUNC_ALWAYS = 7;
-
-uint32_t depth(double value) { return static_cast<uint32_t>(std::lround(value * 0xFFFFFF)); }
-
 int tile_buffers() { return build().reference.tile_bufs; }
 
-hy_ref::StateWords depth_state(uint32_t func, bool write) {
-  hy_ref::State state{};
-  state.color_mask  = 0xF;
-  state.depth_test  = true;
-  state.depth_func  = func;
-  state.depth_write = write;
-  return hy_ref::encode_state(state);
-}
-
-hy_ref::StateWords over_state() {
-  hy_ref::State state{};
-  state.color_mask = 0xF;
-  state.blend_en   = true;
-  state.src_rgb    = 6;
-  state.dst_rgb    = 7;
-  state.src_alpha  = 1;
-  state.dst_alpha  = 7;
-  return hy_ref::encode_state(state);
-}
-
-// Right triangle whose legs are twice the side, so it covers every sample of
-// the square [x, x + side) x [y, y + side)
-hy_ref::Beat square_cover(double x, double y, double side, uint32_t z, uint32_t state) {
-  return triangle(x, y, z, x + 2 * side, y, z, x, y + 2 * side, z, state);
-}
-
-hy_ref::Beat random_inside(Random& random, double x0, double y0, double x1, double y1,
-                           uint32_t state) {
-  auto px = [&]() { return x0 + random.real() * (x1 - x0); };
-  auto py = [&]() { return y0 + random.real() * (y1 - y0); };
-  return triangle(px(), py(), random.below(1u << 24), px(), py(), random.below(1u << 24), px(),
-                  py(), random.below(1u << 24), state);
-}
-
-void shader_latency(Harness& harness, int low, int high) {
-  for (auto& lane : harness.lanes) {
-    lane.config().latency_min = low;
-    lane.config().latency_max = high;
-  }
-}
-
-uint64_t shader_requests(const Harness& harness) {
-  uint64_t total = 0;
-  for (const auto& lane : harness.lanes) total += lane.requests();
-  return total;
-}
-
-size_t add_beat(hy_ref::Frame& frame, const hy_ref::Beat& beat) {
-  frame.beats.push_back(beat);
-  return frame.beats.size() - 1;
-}
-
-// The named triangles are made malformed, which keeps every sequence number.
-// The test only shows the case when the model result changes.
-bool model_needs(const hy_ref::Frame& frame, const std::vector<size_t>& beats, const char* what) {
-  hy_ref::Frame mutant = frame;
-  for (size_t index : beats) {
-    mutant.beats[index].data[6] = (mutant.beats[index].data[6] & 0x00FFFFFFu) | (0xFFu << 24);
-  }
-  hy_ref::Expected full = hy_ref::run_frame(build().reference, frame);
-  hy_ref::Expected cut  = hy_ref::run_frame(build().reference, mutant);
-  if (full.color != cut.color || full.ds != cut.ds) return true;
-  Log::error("review", format("%s does not change the model result", what));
-  return false;
-}
-
-bool model_differs(const hy_ref::Frame& frame, const hy_ref::Frame& other, const char* what) {
-  hy_ref::Expected left  = hy_ref::run_frame(build().reference, frame);
-  hy_ref::Expected right = hy_ref::run_frame(build().reference, other);
-  if (left.color != right.color || left.ds != right.ds) return true;
-  Log::error("review", format("%s does not change the model result", what));
-  return false;
-}
-
-uint64_t read_register(Harness& harness, uint32_t address) {
-  uint32_t value = 0;
-  harness.apb.read(address, [&value](uint32_t data, bool) { value = data; });
-  harness.run([&]() { return harness.apb.idle(); }, 10000, "register read");
-  return value;
-}
-
-uint64_t read_counter(Harness& harness, int counter) {
-  uint32_t address = reg::COUNTERS + 8 * counter;
-  uint64_t low     = read_register(harness, address);
-  return low | (read_register(harness, address + 4) << 32);
-}
 
 // Like run_frames, with a hook between memory preparation and the push
 bool run_prepared(TestContext& test, const std::vector<hy_ref::Frame>& frames,
@@ -291,6 +199,44 @@ bool review_dr6(TestContext& test) {
   return run_frames(test, {frame});
 }
 
+// Counts long stalls of the triangle stream, which follow heap exhaustion,
+// and how many began with a list manager read outstanding
+struct ExhaustionProbe {
+  explicit ExhaustionProbe(Harness& harness) : harness_(harness) {
+    harness.on_cycle = [this](uint64_t now) { clock(now); };
+  }
+  ~ExhaustionProbe() { harness_.on_cycle = nullptr; }
+
+  // The refused beat may sit a few clocks behind the last one accepted, so
+  // a refill within 32 clocks either side of the last accept counts
+  void clock(uint64_t now) {
+    if (harness_.memory.reads_outstanding(0) > 0) last_refill_ = now;
+    if (harness_.stream.accepted != accepted_) {
+      if (accepted_ && now - last_accept_ > 300) {
+        stalls++;
+        with_refill += refill_seen_;
+        resumed_with_writes += harness_.memory.writes_outstanding(2) > 0;
+      }
+      accepted_    = harness_.stream.accepted;
+      last_accept_ = now;
+      refill_seen_ = last_refill_ + 32 >= now;
+    } else if (now - last_accept_ <= 32) {
+      refill_seen_ |= last_refill_ == now;
+    }
+  }
+
+  int stalls              = 0;
+  int with_refill         = 0;
+  int resumed_with_writes = 0;
+
+ private:
+  Harness& harness_;
+  uint64_t accepted_    = 0;
+  uint64_t last_accept_ = 0;
+  uint64_t last_refill_ = 0;
+  bool     refill_seen_ = false;
+};
+
 // DR-7: exhaustion at every entry position of one triangle's tiles, and
 // exhaustion among many tiles with slow list refills
 bool review_dr7(TestContext& test) {
@@ -324,33 +270,42 @@ bool review_dr7(TestContext& test) {
   uint64_t swept = read_counter(harness, reg::CNT_PARTIALS);
   if (!good) return false;
 
-  // Three visits to every tile in random order, with slow refills
+  // Two visits to each of 256 tiles in random order. The first visit fills
+  // the heap but for 16 chunks, and the second needs header refills, which
+  // return slowly, so the heap runs out with refills outstanding.
   AxiConfig& axi       = harness.memory.config();
   axi.read_latency_min = 100;
   axi.read_latency_max = 250;
-  hy_ref::Frame many   = default_frame(16 * T, 16 * T, 0);
-  many.desc.heap_size  = 32768;
-  many.desc.store_ds   = true;
-  many.states[1]       = over_state();
-  std::vector<uint32_t> tiles(256);
-  for (uint32_t tile = 0; tile < 256; tile++) tiles[tile] = tile;
-  for (int round = 0; round < 3; round++) {
+  axi.slow_read_ids    = 1u << 0;
+  const int     columns = 16, rows = 16, spare = 16, rounds = 2;
+  int           tile_count = columns * rows;
+  hy_ref::Frame many       = default_frame(columns * T, rows * T, 0);
+  many.desc.heap_size      = 64 * (tile_count / 2 + tile_count + spare);
+  many.desc.store_ds       = true;
+  many.states[1]           = over_state();
+  std::vector<uint32_t> tiles(tile_count);
+  for (uint32_t tile = 0; tile < tiles.size(); tile++) tiles[tile] = tile;
+  for (int round = 0; round < rounds; round++) {
     for (size_t index = tiles.size(); index > 1; index--) {
       std::swap(tiles[index - 1], tiles[random.below(static_cast<uint32_t>(index))]);
     }
     for (uint32_t tile : tiles) {
-      double x = (tile % 16) * T + 1 + random.real() * (T - 6);
-      double y = (tile / 16) * T + 1 + random.real() * (T - 6);
+      double x = (tile % columns) * T + 1 + random.real() * (T - 6);
+      double y = (tile / columns) * T + 1 + random.real() * (T - 6);
       many.beats.push_back(random_inside(random, x, y, x + 4, y + 4, round % 2));
     }
   }
   close_packet(many);
+  ExhaustionProbe probe(harness);
   good &= run_frames(test, {many});
   uint64_t total = read_counter(harness, reg::CNT_PARTIALS);
-  printf("  %llu partial renders in the sweep, %llu in the many-tile frame\n",
-         static_cast<unsigned long long>(swept), static_cast<unsigned long long>(total - swept));
+  printf("  %llu partial renders in the sweep, %llu in the many-tile frame, %d of %d exhaustions "
+         "with a list manager read outstanding\n",
+         static_cast<unsigned long long>(swept), static_cast<unsigned long long>(total - swept),
+         probe.with_refill, probe.stalls);
   if (swept == 0 || total == swept) Log::error("review", "a frame rendered without a partial pass");
-  return good && swept > 0 && total > swept;
+  if (!probe.with_refill) Log::error("review", "no exhaustion was found with a refill outstanding");
+  return good && swept > 0 && total > swept && probe.with_refill;
 }
 
 // DR-8: SLVERR on every list manager write that holds a chunk's link word,
@@ -696,6 +651,289 @@ bool review_dr21(TestContext& test) {
   return run_frames(test, {frame});
 }
 
+// ============================================================================
+// Writeback review
+// ============================================================================
+
+// DR-22: the write channel stops at the first writeback beat for long enough
+// that a whole tile of writeback waits behind it. A second frame then gets
+// errors on writeback writes while the channel drains after the same stall.
+bool review_dr22(TestContext& test) {
+  Harness&  harness = test.harness;
+  Random&   random  = harness.random;
+  const int T       = build().tile_px;
+  uint64_t  length  = 8ull * T * T;
+  uint64_t  tile_beats = 4ull * T * T / build().bus_bytes;
+  bool      good    = true;
+
+  for (int round = 0; round < 2; round++) {
+    hy_ref::Frame frame = default_frame(4 * T, 2 * T, round);
+    frame.desc.store_ds = round == 1;
+    frame.states[1]     = over_state();
+    frame.states[2]     = depth_state(FUNC_LESS, true);
+    for (int index = 0; index < 160; index++) {
+      frame.beats.push_back(random_triangle(random, frame.desc, 30, 900, 1 + index % 2));
+    }
+    close_packet(frame);
+
+    uint64_t start = 0, requests_before = 0, requests_during = 0, beats_at_end = 0, beats_after = 0;
+    uint64_t base_beats = harness.memory.stats().writeback_beats;
+    harness.memory.write_hold = [&](uint64_t now) {
+      if (!start && harness.memory.stats().writeback_beats > base_beats) {
+        start           = now;
+        requests_before = shader_requests(harness);
+      }
+      return start && now < start + length;
+    };
+    harness.on_cycle = [&](uint64_t now) {
+      if (start && now == start + length) {
+        requests_during = shader_requests(harness) - requests_before;
+        beats_at_end    = harness.memory.stats().writeback_beats;
+      }
+      if (start && now == start + length + 4 * tile_beats) beats_after = harness.memory.stats().writeback_beats - beats_at_end;
+    };
+    if (round == 1) {
+      harness.memory.response_hook = [&](bool write, uint32_t id, uint64_t, uint32_t) -> uint32_t {
+        bool draining = start && harness.now() >= start + length && harness.now() < start + length + 4 * tile_beats;
+        return write && id == 2 && draining && random.chance(0.3) ? 2u : 0u;
+      };
+    }
+    int index = test.session.add(frame);
+    test.session.prepare_memory(index);
+    test.session.stage(index);
+    test.session.send(index);
+    bool finished = test.session.wait_frames(static_cast<uint32_t>(index + 1),
+                                             cycle_budget(test.session.frames[index]) + 2 * length);
+    harness.memory.write_hold    = nullptr;
+    harness.memory.response_hook = nullptr;
+    harness.on_cycle             = nullptr;
+    if (!finished) return false;
+
+    printf("  frame %d: write channel stopped for %llu clocks, %llu shader requests meanwhile, "
+           "%llu writeback beats in the %llu clocks after\n", index, static_cast<unsigned long long>(length),
+           static_cast<unsigned long long>(requests_during), static_cast<unsigned long long>(beats_after),
+           static_cast<unsigned long long>(4 * tile_beats));
+    if (beats_after < tile_beats) Log::error("review", "less than a tile of writeback waited behind the stall");
+    if (round == 1) {
+      uint64_t failed = harness.memory.failed_writes.size();
+      printf("  %llu writeback bursts failed while draining\n", static_cast<unsigned long long>(failed));
+      if (!failed) Log::error("review", "no writeback write failed while draining");
+      good &= account_failed_writes(test, index);
+      if (!(read_register(harness, reg::ERR_STATUS) & 2)) Log::error("register", "ERR_STATUS.AXI_WRITE not set");
+    }
+    good &= test.session.check(index);
+  }
+  return good && Log::errors() == 0;
+}
+
+// DR-23: many tiles store depth and stencil under heavy write backpressure
+bool review_dr23(TestContext& test) {
+  Harness&  harness = test.harness;
+  Random&   random  = harness.random;
+  const int T       = build().tile_px;
+  AxiConfig& axi        = harness.memory.config();
+  axi.aw_ready          = 0.5;
+  axi.w_ready           = 0.2;
+  axi.write_latency_min = 20;
+  axi.write_latency_max = 200;
+
+  hy_ref::Frame frame = default_frame(8 * T, 4 * T);
+  frame.desc.store_ds = true;
+  frame.desc.clear_ds = 0x3C800000u;
+  hy_ref::State state = hy_ref::decode_state(depth_state(FUNC_LESS, true));
+  state.stencil_en    = true;
+  state.front         = {FUNC_ALWAYS, 0, 0, 3, 0, 0xFF, 0xFF};
+  state.back          = {FUNC_ALWAYS, 0, 0, 6, 0, 0xFF, 0xFF};
+  frame.states[1]     = hy_ref::encode_state(state);
+  for (int index = 0; index < 400; index++) {
+    frame.beats.push_back(random_triangle(random, frame.desc, 20, 400, 1));
+  }
+  close_packet(frame);
+  bool good = run_frames(test, {frame});
+  printf("  %llu writeback beats with WREADY high 20%% of clocks\n",
+         static_cast<unsigned long long>(harness.memory.stats().writeback_beats));
+  return good;
+}
+
+// A triangle listed in one tile of a 2T x 2T target that covers none of that
+// tile's samples, found by search in the model
+bool empty_entry(Random& random, hy_ref::Beat& found, uint32_t& tile) {
+  const int     T     = build().tile_px;
+  hy_ref::Frame probe = default_frame(2 * T, 2 * T);
+  for (int attempt = 0; attempt < 20000; attempt++) {
+    double x = T + (random.real() - 0.5) * 6, y = T + (random.real() - 0.5) * 6;
+    double angle = random.real() * 2 * M_PI, length = 3 + random.real() * 6, width = 0.05 + random.real() * 0.2;
+    double dx = std::cos(angle), dy = std::sin(angle);
+    probe.beats = {triangle(x, y, 9, x + length * dx, y + length * dy, 9, x + width * -dy, y + width * dx, 9, 0)};
+    close_packet(probe);
+    hy_ref::Expected expected = hy_ref::run_frame(build().reference, probe);
+    if (!expected.empty_entries) continue;
+    for (const auto& list : expected.tile_lists) {
+      uint32_t tx = list.first % 256, ty = list.first / 256;
+      if (!hy_ref::covers_any_sample(build().reference, probe.desc, probe.beats[0], tx, ty)) {
+        found = probe.beats[0];
+        tile  = list.first;
+        return true;
+      }
+    }
+  }
+  return false;
+}
+
+// DR-24: tiles whose only beat is the end token. Tiles 1 to 3 are spilled in
+// an early pass and get no triangle after it, and in a second frame one tile
+// is listed only by a triangle that covers none of its samples.
+bool review_dr24(TestContext& test) {
+  Harness&  harness = test.harness;
+  Random&   random  = harness.random;
+  const int T       = build().tile_px;
+
+  hy_ref::Frame spill = default_frame(4 * T, T, 0);
+  spill.desc.store_ds  = true;
+  spill.desc.heap_size = 192;
+  hy_ref::State marker = hy_ref::decode_state(depth_state(FUNC_LESS, true));
+  marker.stencil_en    = true;
+  marker.front         = {FUNC_ALWAYS, 0, 0, 2, 0, 0xFF, 0xFF};
+  marker.back          = marker.front;
+  std::vector<size_t> markers;
+  for (uint32_t tile = 0; tile < 4; tile++) {
+    marker.front.ref = marker.back.ref = 0x40 + tile;
+    spill.states[tile] = hy_ref::encode_state(marker);
+    double x = tile * T + 1;
+    size_t beat = add_beat(spill, triangle(x, 1, depth(0.2 + 0.1 * tile), x + T - 2, 1, depth(0.3), x, T - 1,
+                                           depth(0.4), tile));
+    if (tile) markers.push_back(beat);
+  }
+  spill.states[4] = over_state();
+  for (int index = 0; index < 8; index++) spill.beats.push_back(random_inside(random, 1, 1, T - 1, T - 1, 4));
+  close_packet(spill);
+  if (!model_needs(spill, markers, "the spilled tiles' markers")) return false;
+
+  hy_ref::Beat sliver;
+  uint32_t     tile = 0;
+  if (!empty_entry(random, sliver, tile)) {
+    Log::error("review", "no triangle found that is listed in a tile without covering a sample");
+    return false;
+  }
+  hy_ref::Frame empty = default_frame(2 * T, 2 * T, 1);
+  empty.desc.store_ds = true;
+  empty.states[1]     = over_state();
+  empty.beats.push_back(sliver);
+  uint32_t tx = tile % 256, ty = tile / 256;
+  for (uint32_t other = 0; other < 4; other++) {
+    uint32_t ox = other % 2, oy = other / 2;
+    if (ox == tx && oy == ty) continue;
+    for (int index = 0; index < 6; index++) {
+      empty.beats.push_back(random_inside(random, ox * T + 4, oy * T + 4, ox * T + T - 4, oy * T + T - 4, 1));
+    }
+  }
+  close_packet(empty);
+  hy_ref::Expected expected = hy_ref::run_frame(build().reference, empty);
+  auto             listed   = expected.tile_lists.find(tile);
+  if (listed == expected.tile_lists.end() || listed->second.size() != 1 || !expected.empty_entries) {
+    Log::error("review", "the empty tile is not listed by the sliver alone");
+    return false;
+  }
+  printf("  tile (%u, %u) is listed only by a triangle with no sample in it\n", tx, ty);
+
+  bool     good     = run_frames(test, {spill, empty});
+  uint64_t partials = read_counter(harness, reg::CNT_PARTIALS);
+  printf("  %llu partial renders\n", static_cast<unsigned long long>(partials));
+  if (partials < 2) Log::error("review", "fewer than two partial renders in the spill frame");
+  return good && partials >= 2;
+}
+
+// DR-25: the write channel stops in alternate windows of 1500 clocks over a
+// frame with many partial passes, so passes end while spills are held. A
+// second frame is reset while its writeback is held, then a fresh frame runs.
+bool review_dr25(TestContext& test) {
+  Harness&  harness = test.harness;
+  Session&  session = test.session;
+  Random&   random  = harness.random;
+  const int T       = build().tile_px;
+
+  hy_ref::Frame frame = default_frame(4 * T, 2 * T, 0);
+  frame.desc.store_ds  = true;
+  frame.desc.heap_size = 256;
+  frame.states[1]      = over_state();
+  frame.states[2]      = depth_state(FUNC_LESS, true);
+  for (int index = 0; index < 40; index++) {
+    frame.beats.push_back(random_triangle(random, frame.desc, 30, 600, 1 + index % 2));
+  }
+  close_packet(frame);
+
+  // Windows in which the stream stayed refused while writes were held, and
+  // after which the writes moved first and then the stream
+  int      held_passes = 0;
+  uint64_t window_accepted = 0, window_beats = 0;
+  bool     window_busy = false;
+  harness.memory.write_hold = [](uint64_t now) { return (now / 1500) % 2 == 1; };
+  ExhaustionProbe probe(harness);
+  harness.on_cycle = [&](uint64_t now) {
+    probe.clock(now);
+    uint64_t phase = now % 3000;
+    if (phase == 1500) {
+      window_accepted = harness.stream.accepted;
+      window_busy     = !harness.stream.idle() && harness.stream.accepted > 0;
+    } else if (phase == 0 && window_busy) {
+      window_busy  = harness.stream.accepted == window_accepted;
+      window_beats = harness.memory.stats().writeback_beats;
+    } else if (phase == 1499 && window_busy) {
+      held_passes += harness.memory.stats().writeback_beats > window_beats && harness.stream.accepted > window_accepted;
+      window_busy = false;
+    }
+  };
+  bool good = run_frames(test, {frame});
+  harness.memory.write_hold = nullptr;
+  printf("  %d passes held by the write channel, %d stream resumes with writeback writes outstanding\n",
+         held_passes, probe.resumed_with_writes);
+  if (!held_passes) Log::error("review", "no pass end waited for the stopped write channel");
+  if (probe.resumed_with_writes) Log::error("review", "binning resumed with writeback writes outstanding");
+
+  // Reset with the writeback held
+  hy_ref::Frame held = default_frame(4 * T, 2 * T, 1);
+  held.desc.store_ds = true;
+  for (int index = 0; index < 60; index++) held.beats.push_back(random_triangle(random, held.desc, 30, 600, 0));
+  close_packet(held);
+  uint64_t base_beats = harness.memory.stats().writeback_beats;
+  uint64_t since      = 0;
+  harness.memory.write_hold = [&](uint64_t now) {
+    if (!since && harness.memory.stats().writeback_beats > base_beats) since = now;
+    return since != 0;
+  };
+  int index = session.add(held);
+  session.prepare_memory(index);
+  session.stage(index);
+  session.send(index);
+  if (!harness.run([&]() { return since && harness.now() > since + 500; }, cycle_budget(session.frames[index]),
+                   "writeback held for 500 clocks")) {
+    return false;
+  }
+  uint64_t done = read_register(harness, reg::FRAMES_DONE);
+  printf("  reset with writeback held since clock %llu, %llu frames done\n",
+         static_cast<unsigned long long>(since), static_cast<unsigned long long>(done));
+  if (done != 1) Log::error("review", "the held frame finished before the reset");
+  harness.memory.write_hold = nullptr;
+  harness.stream.reset();
+  harness.apb.reset();
+  harness.reset(5);
+  session.frames_done = 0;
+  session.forget_staging();
+
+  hy_ref::Frame fresh = default_frame(3 * T, 2 * T, 2);
+  fresh.desc.store_ds = true;
+  fresh.states[1]     = over_state();
+  for (int index = 0; index < 60; index++) fresh.beats.push_back(random_triangle(random, fresh.desc, 30, 600, 1));
+  close_packet(fresh);
+  int second = session.add(fresh);
+  session.prepare_memory(second);
+  session.stage(second);
+  session.send(second);
+  good &= session.wait_frames(1, cycle_budget(session.frames[second]));
+  good = good && session.check(second);
+  return good && Log::errors() == 0;
+}
+
 }  // namespace
 
 // ============================================================================
@@ -711,6 +949,8 @@ const std::vector<TestEntry>& review_tests() {
       {"review_dr16", review_dr16, false}, {"review_dr17", review_dr17, false},
       {"review_dr18", review_dr18, false}, {"review_dr19", review_dr19, false},
       {"review_dr20", review_dr20, false}, {"review_dr21", review_dr21, false},
+      {"review_dr22", review_dr22, false}, {"review_dr23", review_dr23, false},
+      {"review_dr24", review_dr24, false}, {"review_dr25", review_dr25, false},
   };
   return list;
 }

@@ -48,4 +48,25 @@ bool               run_frames(TestContext& test, const std::vector<hy_ref::Frame
                               double gap = 0.0, bool counters = false);
 uint64_t           cycle_budget(const FrameCase& entry);
 
+constexpr uint32_t FUNC_LESS   = 1;
+constexpr uint32_t FUNC_EQUAL  = 2;
+constexpr uint32_t FUNC_ALWAYS = 7;
+
+uint32_t           depth(double value);
+hy_ref::StateWords depth_state(uint32_t func, bool write);
+hy_ref::StateWords over_state();
+hy_ref::Beat       square_cover(double x, double y, double side, uint32_t z, uint32_t state);
+hy_ref::Beat       random_inside(Random& random, double x0, double y0, double x1, double y1,
+                                 uint32_t state);
+void               shader_latency(Harness& harness, int low, int high);
+uint64_t           shader_requests(const Harness& harness);
+size_t             add_beat(hy_ref::Frame& frame, const hy_ref::Beat& beat);
+bool               model_needs(const hy_ref::Frame& frame, const std::vector<size_t>& beats,
+                               const char* what);
+bool               model_differs(const hy_ref::Frame& frame, const hy_ref::Frame& other,
+                                 const char* what);
+uint64_t           read_register(Harness& harness, uint32_t address);
+uint64_t           read_counter(Harness& harness, int counter);
+bool               account_failed_writes(TestContext& test, int index);
+
 }  // namespace tb
