@@ -739,6 +739,7 @@ bool test_counters(TestContext& test) {
   Random&                    random = test.harness.random;
   std::vector<hy_ref::Frame> frames;
   bool                       exact = test.seed % 2 == 1;
+  for (auto& lane : test.harness.lanes) lane.config().ready = 0.6;
   for (int slot = 0; slot < 2; slot++) {
     hy_ref::Frame frame = default_frame(96 + 32 * slot, 80, slot);
     for (uint32_t index = 0; index < 64; index++) frame.states[index] = counter_state(random, exact);
