@@ -6,6 +6,7 @@
 #include <cmath>
 #include <cstdio>
 #include <functional>
+#include <set>
 
 #include "tb_tests.h"
 
@@ -247,6 +248,8 @@ bool review_dr7(TestContext& test) {
 
   // Heap sweep
   std::vector<hy_ref::Frame> sweep;
+  size_t                     wide_entries = 0;
+  std::vector<uint32_t>      wide_seq;
   for (int step = 0; step < 9; step++) {
     hy_ref::Frame frame = default_frame(4 * T, 2 * T, step % 4);
     frame.desc.store_ds  = true;
@@ -256,18 +259,62 @@ bool review_dr7(TestContext& test) {
       frame.beats.push_back(random_inside(random, tile * T + 2, 2, tile * T + T - 2, T - 2, 0));
     }
     size_t wide = add_beat(frame, triangle(1, 1, 0, 4 * T - 1, 1.5, 0, 1.5, 2 * T - 1, 0, 1));
+    wide_seq.push_back(static_cast<uint32_t>(wide));
     frame.beats.push_back(random_inside(random, T + 2, T + 2, 2 * T - 2, 2 * T - 2, 1));
     frame.beats.push_back(random_inside(random, 2, T + 2, 3 * T, 2 * T - 2, 1));
     close_packet(frame);
     if (step == 0) good &= model_needs(frame, {wide}, "the eight-tile triangle");
+    hy_ref::Expected expected = hy_ref::run_frame(build().reference, frame);
+    wide_entries = 0;
+    for (const auto& list : expected.tile_lists) wide_entries += std::count(list.second.begin(), list.second.end(), wide);
     sweep.push_back(frame);
   }
+  // The first tile scheduler read after list writes starts a pass, and the
+  // lists written since the previous pass are complete then. The wide
+  // triangle's entries among them give the position of the split.
+  std::set<uint64_t>   headers;
+  std::set<size_t>     splits;
+  AxiMemory::ByteCheck check   = harness.memory.write_check;
+  Session&             session = test.session;
+  harness.memory.write_check   = [&](uint32_t id, uint64_t address) {
+    check(id, address);
+    const hy_ref::Desc& desc = session.frames[harness.stream.frame].frame.desc;
+    if (id == 0 && address >= desc.tile_hdr_base && address < desc.tile_hdr_base + 8 * 65536) {
+      headers.insert(address & ~7ull);
+    }
+  };
+  harness.memory.response_hook = [&](bool write, uint32_t id, uint64_t, uint32_t) -> uint32_t {
+    if (write || id != 1 || headers.empty()) return 0;
+    const FrameCase&    entry = session.frames[harness.stream.frame];
+    const hy_ref::Desc& desc  = entry.frame.desc;
+    uint32_t            seq   = wide_seq[harness.stream.frame];
+    size_t              listed = 0, total = 0;
+    for (const auto& list : entry.expected.tile_lists) total += std::count(list.second.begin(), list.second.end(), seq);
+    for (uint64_t header : headers) {
+      for (uint32_t value : session.decode(desc, header, desc.heap_size / 64 + 1).entries) {
+        listed += 32ull * value + 32 <= desc.heap_size &&
+                  harness.memory.memory().read32(desc.heap_base + 32ull * value + 28) == seq;
+      }
+    }
+    if (listed && listed < total) splits.insert(listed);
+    headers.clear();
+    return 0;
+  };
   for (size_t start = 0; start < sweep.size() && good; start += 4) {
     std::vector<hy_ref::Frame> batch(sweep.begin() + start,
                                      sweep.begin() + std::min(sweep.size(), start + 4));
     good &= run_frames(test, batch);
   }
+  harness.memory.write_check   = check;
+  harness.memory.response_hook = nullptr;
   uint64_t swept = read_counter(harness, reg::CNT_PARTIALS);
+  std::string positions;
+  for (size_t split : splits) positions += format(" %zu", split);
+  printf("  the wide triangle's %zu entries were split after%s\n", wide_entries,
+         positions.empty() ? " none" : positions.c_str());
+  // Which positions a binner beat boundary allows is not specified, so only
+  // a spread of them is required
+  if (good && 2 * splits.size() + 1 < wide_entries) Log::error("review", "the sweep reaches too few split positions");
   if (!good) return false;
 
   // Two visits to each of 256 tiles in random order. The first visit fills
