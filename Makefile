@@ -47,6 +47,8 @@ include dv/unit/quad_order/unit.mk
 include dv/unit/list_manager/unit.mk
 include dv/unit/ram/unit.mk
 include dv/mutants/mutants.mk
+include dv/coverage/coverage.mk
+include dv/formal/formal.mk
 
 test: test-ref test-ram test-list-manager test-quad-order test-top measure
 

@@ -1,0 +1,41 @@
+# ============================================================================
+# formal.mk : SymbiYosys proofs of the ordering, list and AXI units
+# ============================================================================
+
+FORMAL_DIR  := dv/formal
+FORMAL_OUT  := $(BUILD)/formal
+SBY         ?= sby
+
+# Proof and task pairs, all run at once
+FORMAL_RUNS := axi_arbiter:prove quad_order:order quad_order:bound list_manager:prove
+
+# Cover runs at the proof depths, which show what the bounded proofs reach
+FORMAL_REACH := quad_order:reach list_manager:reach
+
+.PHONY: formal formal-reach
+
+formal-reach:
+	$(MAKE) --no-print-directory formal FORMAL_RUNS="$(FORMAL_REACH)"
+
+formal:
+	@mkdir -p $(FORMAL_OUT)
+	@for run in $(FORMAL_RUNS); do \
+	  proof=$${run%%:*}; task=$${run##*:}; \
+	  ( $(SBY) -f -d $(FORMAL_OUT)/$${proof}_$${task} $(FORMAL_DIR)/$${proof}.sby $$task \
+	      > $(FORMAL_OUT)/$${proof}_$${task}.log 2>&1; \
+	    echo $$? > $(FORMAL_OUT)/$${proof}_$${task}.rc ) & \
+	done; wait
+	@fail=0; \
+	for run in $(FORMAL_RUNS); do \
+	  proof=$${run%%:*}; task=$${run##*:}; log=$(FORMAL_OUT)/$${proof}_$${task}.log; \
+	  rc=$$(cat $(FORMAL_OUT)/$${proof}_$${task}.rc 2>/dev/null || echo missing); \
+	  status=$$(grep -o 'DONE ([A-Z]*' $$log | tail -1 | cut -c7-); \
+	  time=$$(grep -o 'Elapsed clock time.*(\([0-9]*\))' $$log | tail -1 | grep -o '([0-9]*)' | tr -d '()'); \
+	  if [ "$$rc" = 0 ] && [ "$$status" = PASS ]; then \
+	    echo "PASS formal $$proof $$task ($${time} s)"; \
+	  else \
+	    echo "FAIL formal $$proof $$task: $${status:-no result}, rc $$rc (see $$log)"; \
+	    grep -h 'failed assertion\|summary: .*FAIL\|TIMEOUT' $$log | head -5; fail=1; \
+	  fi; \
+	done; \
+	exit $$fail
