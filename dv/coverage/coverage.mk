@@ -55,9 +55,16 @@ cov-large: $(BUILD)/cov_large/Vhy_tbr_top
 cov-small: $(BUILD)/cov_small/Vhy_tbr_top
 	$(call COV_RUN,small)
 
-# Both builds are reported before the target fails
+# The two builds run side by side and both are reported before the target
+# fails
 coverage: $(BUILD)/cov_large/Vhy_tbr_top $(BUILD)/cov_small/Vhy_tbr_top
+	@for build in $(BUILDS); do \
+	  ( $(MAKE) --no-print-directory cov-$$build > $(BUILD)/cov_$$build/report.log 2>&1; \
+	    echo $$? > $(BUILD)/cov_$$build/report.rc ) & \
+	done; wait
 	@status=0; \
-	$(MAKE) --no-print-directory cov-large || status=1; \
-	$(MAKE) --no-print-directory cov-small || status=1; \
+	for build in $(BUILDS); do \
+	  cat $(BUILD)/cov_$$build/report.log; \
+	  [ "$$(cat $(BUILD)/cov_$$build/report.rc)" = 0 ] || status=1; \
+	done; \
 	exit $$status

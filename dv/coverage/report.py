@@ -38,7 +38,7 @@ def read_exclusions(path):
             fields = text.rstrip("\n").split("\t")
             if fields[0] == "span" and len(fields) == 4 and fields[3].strip():
                 rules.append((fields[0], re.compile(fields[1]), re.compile(fields[2]), fields[3]))
-            elif fields[0] == "match" and len(fields) == 3 and fields[2].strip():
+            elif fields[0] in ("match", "file") and len(fields) == 3 and fields[2].strip():
                 rules.append((fields[0], re.compile(fields[1]), None, fields[2]))
             else:
                 sys.exit(f"FAIL unparsed exclusion: {text.strip()}")
@@ -50,6 +50,8 @@ def excluded_lines(source, rules):
     with open(source, encoding="latin-1") as handle:
         lines = handle.read().splitlines()
     for index, (kind, first, last, reason) in enumerate(rules):
+        if kind == "file" and first.search(source):
+            return {number: index for number in range(1, len(lines) + 1)}
         inside = False
         for number, text in enumerate(lines, 1):
             if kind == "match" and first.search(text):

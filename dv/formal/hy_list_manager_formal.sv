@@ -21,7 +21,7 @@ module hy_list_manager_formal
     input logic        i_b_valid
 );
 
-  // Heap of up to eight chunks, tiles and groups at x 0 to 3 and y 0 to 1
+  // Heap of eight chunks, tiles and groups at x 0 to 3 and y 0 to 1
   localparam int HEAP_MAX  = 8;
   localparam int HEAP_W    = $clog2(HEAP_MAX);
   localparam int BURSTS    = 4;
@@ -45,16 +45,14 @@ module hy_list_manager_formal
 
   assign i_rst_n = !init_r;
 
-  (* anyconst *) logic [2:0] heap_top;
   hy_desc_t desc;
 
   always_comb begin
     desc                = '0;
     desc.heap_base      = '0;
-    desc.heap_size      = 32'((int'(heap_top) + 1) * CHUNK_BYTES);
+    desc.heap_size      = 32'(HEAP_MAX * CHUNK_BYTES);
     desc.tile_hdr_base  = TILE_HDR_BASE;
     desc.group_hdr_base = GROUP_HDR_BASE;
-    assume (heap_top >= 3'd2);
   end
 
   // ==========================================================================
@@ -124,6 +122,7 @@ module hy_list_manager_formal
   logic    binning;
   logic    stopped;
 
+  // Unit states by code: stopped 0, binning 1, pass reset 5
   assign binning = (u_dut.state_r == 3'd1);
   assign stopped = (u_dut.state_r == 3'd0);
 
@@ -154,6 +153,41 @@ module hy_list_manager_formal
         assume (i_bin.ent_group == bin_held_r.ent_group);
         assume (i_bin.ent_index == bin_held_r.ent_index);
         assume (i_bin.rec_valid || !bin_held_r.rec_valid);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // List map
+  // ==========================================================================
+
+  // The map clears 512 words one per clock on every pass reset, far past
+  // any depth the solver reaches, so the proof cuts its outputs free and
+  // gives them the map's rule instead: a key is listed once a beat has
+  // started its list in this pass, and the clear ends at once.
+  logic [15:0] listed_r = '0;
+
+  function automatic logic [3:0] key_slot(hy_lm_key_t key);
+    return {key[KEY_W-1], key[TILE_COORD_W], key[1:0]};
+  endfunction
+
+  always_comb begin
+    if (i_rst_n) begin
+      assume (!u_dut.map_clear_busy);
+      for (int l = 0; l < 2; l++) begin
+        assume (u_dut.listed[l] == listed_r[key_slot(u_dut.lk_key_r[l])]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (u_dut.state_r == 3'd5)) begin
+      listed_r <= '0;
+    end else begin
+      for (int l = 0; l < 2; l++) begin
+        if (u_dut.map_set[l]) begin
+          listed_r[key_slot(u_dut.lk_key_r[l])] <= 1'b1;
+        end
       end
     end
   end

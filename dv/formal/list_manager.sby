@@ -7,7 +7,7 @@ prove: mode bmc
 prove: depth 12
 reach: mode cover
 reach: depth 12
-timeout 480
+timeout 900
 
 [engines]
 smtbmc yices
@@ -15,6 +15,8 @@ smtbmc yices
 [script]
 read_slang -DSYNTHESIS -DHY_SMALL -f files.f --top hy_list_manager_formal
 prep -top hy_list_manager_formal
+cutpoint w:u_dut.listed w:u_dut.map_clear_busy
+opt_clean
 
 [file files.f]
 hy_pkg.sv

@@ -4,18 +4,20 @@ bound
 reach
 
 [options]
-order bound: mode bmc
-order: depth 10
-bound: depth 10
+order: mode bmc
+bound: mode bmc
+order: depth 12
+bound: depth 12
 reach: mode cover
-reach: depth 10
-timeout 480
+reach: depth 12
+timeout 900
 
 [engines]
 smtbmc yices
 
 [script]
-order reach: read_slang -DSYNTHESIS -DHY_SMALL -f files.f --top hy_quad_order_formal
+order: read_slang -DSYNTHESIS -DHY_SMALL -f files.f --top hy_quad_order_formal
+reach: read_slang -DSYNTHESIS -DHY_SMALL -f files.f --top hy_quad_order_formal
 bound: read_slang -DSYNTHESIS -DHY_SMALL -DFAIR -f files.f --top hy_quad_order_formal
 prep -top hy_quad_order_formal
 
