@@ -553,4 +553,46 @@ module hy_axi_arbiter
   assert property (p_aw_aligned);
 `endif
 
+`ifndef SYNTHESIS
+  // ==========================================================================
+  // Formal properties, simulation form
+  // ==========================================================================
+
+  // Shared pools never overdrawn, each client within its reserve and the
+  // pool, no read beat stalled, and beats only to a client with reads open
+  property p_formal_rd_pool;
+    @(posedge i_clk) disable iff (!i_rst_n) rd_shared_used <= RD_CNT_W'(RD_SHARED);
+  endproperty
+  assert property (p_formal_rd_pool);
+
+  property p_formal_wr_pool;
+    @(posedge i_clk) disable iff (!i_rst_n) wr_shared_used <= WR_CNT_W'(WR_SHARED);
+  endproperty
+  assert property (p_formal_wr_pool);
+
+  for (genvar c = 0; c < AXI_CLIENTS; c++) begin : g_formal_client
+    property p_formal_rd_quota;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        rd_count_r[c] <= RD_CNT_W'(RD_RESERVE[c] + RD_SHARED);
+    endproperty
+    assert property (p_formal_rd_quota);
+
+    property p_formal_wr_quota;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        wr_count_r[c] <= WR_CNT_W'(WR_RESERVE[c] + WR_SHARED);
+    endproperty
+    assert property (p_formal_wr_quota);
+
+    property p_formal_r_open;
+      @(posedge i_clk) disable iff (!i_rst_n) r_hit[c] |-> (rd_count_r[c] != '0);
+    endproperty
+    assert property (p_formal_r_open);
+  end
+
+  property p_formal_rready;
+    @(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) && i_axi_rvalid |-> o_axi_rready;
+  endproperty
+  assert property (p_formal_rready);
+`endif
+
 endmodule

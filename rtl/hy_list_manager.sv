@@ -641,4 +641,46 @@ module hy_list_manager
   assert property (p_entries_per_beat);
 `endif
 
+`ifndef SYNTHESIS
+  // ==========================================================================
+  // Formal properties, simulation form
+  // ==========================================================================
+
+  // The bump pointer only rises within a pass and stays in the heap, a
+  // link names a chunk handed out with it, and a flush ends with every
+  // accepted entry appended and every write answered
+  property p_formal_ptr_rises;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      state_r != ST_RESET && !i_frame_start |=> ptr_r >= $past(ptr_r);
+  endproperty
+  assert property (p_formal_ptr_rises);
+
+  property p_formal_record_in_heap;
+    @(posedge i_clk) disable iff (!i_rst_n) accept && rec_alloc |-> ptr_r < heap_chunks;
+  endproperty
+  assert property (p_formal_record_in_heap);
+
+  property p_formal_list_in_heap;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      take && (take_alloc != '0) |->
+        ({1'b0, ptr_r} + (CHUNK_W + 1)'(accept && rec_alloc) + (CHUNK_W + 1)'(take_alloc))
+        <= {1'b0, heap_chunks};
+  endproperty
+  assert property (p_formal_list_in_heap);
+
+  for (genvar l = 0; l < 2; l++) begin : g_formal_link
+    property p_formal_link_new;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        take && u_append.lane_link[l] |-> u_append.lane_chunk[l] >= ptr_r;
+    endproperty
+    assert property (p_formal_link_new);
+  end
+
+  property p_formal_flush_empty;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      o_flush_done |-> (reserved_r == '0) && (q_count_r == '0) && !lk_valid_r && app_idle && wr_idle;
+  endproperty
+  assert property (p_formal_flush_empty);
+`endif
+
 endmodule

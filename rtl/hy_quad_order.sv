@@ -267,4 +267,52 @@ module hy_quad_order
   end
 `endif
 
+`ifndef SYNTHESIS
+  // ==========================================================================
+  // Formal properties, simulation form
+  // ==========================================================================
+
+  // A tag goes out only when free, a pick only of a returned quad with no
+  // wait bit, a retirement only of a live quad, and a ready quad waits at
+  // most PICK_WAIT clocks in which the late port is ready. End tokens carry
+  // no tag.
+  localparam int PICK_WAIT = 4;
+
+  logic [3:0] pick_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (pick_valid != '0) || !i_ready_ready || ((returned_r & ~waiting) == '0)) begin
+      pick_wait_r <= '0;
+    end else if (pick_wait_r != '1) begin
+      pick_wait_r <= pick_wait_r + 1'b1;
+    end
+  end
+
+  property p_formal_pick_wait;
+    @(posedge i_clk) disable iff (!i_rst_n) pick_wait_r <= 4'(PICK_WAIT);
+  endproperty
+  assert property (p_formal_pick_wait);
+
+  for (genvar l = 0; l < LANES; l++) begin : g_formal_lane
+    property p_formal_tag_free;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        o_tquad_valid[l] && i_tquad_ready && !o_tquad[0].q.kind_end
+          |-> !u_link.live_r[o_tquad[l].tag] && !at_shader_r[o_tquad[l].tag]
+              && !returned_r[o_tquad[l].tag];
+    endproperty
+    assert property (p_formal_tag_free);
+
+    property p_formal_pick_ready;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        pick_valid[l] |-> returned_r[pick_tag[l]] && !waiting[pick_tag[l]];
+    endproperty
+    assert property (p_formal_pick_ready);
+
+    property p_formal_retire_live;
+      @(posedge i_clk) disable iff (!i_rst_n) i_retire_valid[l] |-> u_link.live_r[i_retire_tag[l]];
+    endproperty
+    assert property (p_formal_retire_live);
+  end
+`endif
+
 endmodule
