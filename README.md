@@ -119,6 +119,115 @@ placement, slow corner). The figures are in [syn/README.rst](syn/README.rst).
 `make synth` on the whole design stops at the flow's limit of 4,096 bits per
 array, see the known issues.
 
+## Formal proofs and coverage
+
+`make formal` runs the SymbiYosys proofs in the table below, all at once. Each
+proof reads one unit under a wrapper in `dv/formal` that keeps shadow state
+of the transactions in flight and states the unit's input rules as
+assumptions. The units take their sizes (tags, tile buffers, lanes) from the
+build package and have no parameters of their own for them, so the proofs
+run on the small build at full size and restrict the inputs instead. A
+bounded proof holds for every input sequence of its depth in clocks, reset
+included, and a proof that times out fails the target.
+
+The proof results, measured by `make formal`, are listed in the following table.
+
+| Property group                                                          | Unit              | Engine        | Depth                   | Result            | Make target   |
+|-------------------------------------------------------------------------|-------------------|---------------|-------------------------|-------------------|---------------|
+| 64 reads and 32 writes on the bus, per-client quotas, shared pools      | `hy_axi_arbiter`  | smtbmc yices  | unbounded (k-induction) | pass              | `make formal` |
+| RREADY held high, each read beat to the client that issued the read     | `hy_axi_arbiter`  | smtbmc yices  | unbounded (k-induction) | pass              | `make formal` |
+| A tag owned by one quad, one request and one pick per quad              | `hy_quad_order`   | smtbmc yices  | 12                      | time-out          | `make formal` |
+| A pick only when the quad is first at each of its pixels                | `hy_quad_order`   | smtbmc yices  | 12                      | time-out          | `make formal` |
+| Request within 4 clocks of registration, pick within 6 of return        | `hy_quad_order`   | smtbmc yices  | 12                      | pass              | `make formal` |
+| No chunk handed out twice in a pass, none past the heap                 | `hy_list_manager` | smtbmc yices  | 12                      | pass              | `make formal` |
+| A link names a later list chunk of the pass                             | `hy_list_manager` | smtbmc yices  | 12                      | pass, not reached | `make formal` |
+| After a flush every entry is appended and every write answered          | `hy_list_manager` | smtbmc yices  | 12                      | pass, not reached | `make formal` |
+
+The inputs are restricted as follows, and what they leave out is not proven.
+
+- AXI arbiter. The memory answers only outstanding reads and writes, with
+  the three client IDs, and reset is applied only at the start.
+- Quad ordering. One lane (the small build), one tile in tile buffer 0
+  without reload or end token, the first two quad positions on each side,
+  and at most four quads between acceptance and retirement. The blender
+  retires quads one at a time in pick order, and the progress bounds assume
+  a shader that always accepts and a blender that retires in the next clock.
+  The second lane of the large build, tile ends and buffer turns are left
+  out.
+- List manager. Four sets of one way, a heap of eight chunks, tile and group
+  lists at x 0 to 3 and y 0 to 1, and OKAY responses. The list map clears
+  512 words one per clock on each pass reset, so the proof cuts the map's
+  outputs free and constrains them to the map's rule (a key is listed once
+  its list was started in this pass). The map itself is not proven.
+
+The reach of the bounded proofs was measured with the cover tasks that
+`make formal-reach` runs. The quad ordering cover run reached two quads that
+share a pixel at step 7 and a pick at step 10, and had not reached the pick
+of the younger of two such quads when it timed out in step 10. A cover run
+of an earlier form of the list manager proof (heap of three to eight chunks)
+reached a record at step 5 and a list chunk at step 7, and had reached no
+link write and no flush when it timed out in step 10. The link and flush
+rows therefore hold only because their case does not occur within the
+depth.
+
+The simulation forms are concurrent assertions at the end of
+`hy_axi_arbiter.sv` (pools, quotas, RREADY, read beats only to a client with
+reads open), `hy_quad_order.sv` (a tag goes out only when free, a pick only
+of a returned quad with no wait bit, a retirement only of a live quad, and a
+ready quad waits at most four clocks in which the late port is ready) and
+`hy_list_manager.sv` (the bump pointer only rises within a pass and stays in
+the heap, a link names a chunk handed out with it, and a flush ends with
+nothing queued or in flight). Every simulation build runs them. The request
+bound of the quad ordering proof has no simulation form.
+
+`make coverage` builds the top-level testbench a second time per build with
+line, branch and user coverage (`build/cov_large`, `build/cov_small`), runs
+`review.list` and `top.list` on it, and computes the figures with
+`verilator_coverage` from the merged counts. The target fails below 90% of
+lines or branches in either build, on a run that fails or writes no counts,
+and on a cover point that is never hit and is not listed in
+`dv/coverage/known_cover.list`. The exclusions and their reasons are in
+`dv/coverage/exclusions`. The test plan's cover points are cover properties
+and covergroups in `dv/coverage/hy_cover_points.sv`, bound into the units,
+and the report prints each with its count. The depth and stencil state is
+sampled at the early test only.
+
+The coverage figures, measured by `make coverage`, are listed in the following table.
+
+| Build | Lines                 | Branches              | Threshold | Cover points hit | Runs passed | Result | Make target     |
+|-------|-----------------------|-----------------------|-----------|------------------|-------------|--------|-----------------|
+| Large | 96.7 % (1302 of 1346) | 96.2 % (1678 of 1744) | 90 %      | 358 of 359       | 56 of 57    | fail   | `make coverage` |
+| Small | 96.2 % (1295 of 1346) | 96.3 % (1675 of 1740) | 90 %      | 357 of 358       | 56 of 57    | fail   | `make coverage` |
+
+The largest holes are the RAM wrappers (`hy_ram_1r1w.sv`, 30 lines and 20
+branches never hit in the large build), the rotating pickers of
+`hy_quad_order_pick.sv` and the free lists of `hy_quad_order_reserve.sv`.
+Both builds fail only because `review_dr7` ran past the 900-second limit of a
+run, so its counts are missing from the figures above.
+
+On this machine, shared with other builds at a load near 35, `make formal`
+took 15 minutes and `make coverage` 19.5 minutes of wall time, run side by
+side with `NPROC=3`. This is far over the budget of well under 8 minutes for
+both, and the time on an idle 8-core machine has not been measured.
+
+Known issues of these targets:
+
+1. `review_dr7` does not finish within 900 seconds in the coverage builds on
+   this machine, so `make coverage` fails in both builds.
+2. The ordering task of the quad ordering proof ran past its 900-second
+   limit in `make formal` while the proofs and the coverage runs shared the
+   machine, so `make formal` fails. Run alone with the same depth, the same
+   task passed in 141 seconds.
+3. The cover point `cover_read_error_list` is never hit, because no test of
+   the lists returns an error on a list manager header read.
+4. The list manager proof does not reach a link write or a flush within its
+   depth, and the quad ordering proof does not reach the pick of a quad that
+   waited on an older one at its pixel. Deeper proofs ran past the time
+   limit.
+5. The list manager elaborates in slang only with four or more sets, because
+   `hy_list_manager_tags.sv` selects a reversed range when a set index has no
+   y bits. The unit testbench builds two sets with Verilator.
+
 ## Known issues
 
 Every item below is a missed target, a feature not yet built or a weakness
