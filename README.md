@@ -136,8 +136,8 @@ The proof results, measured by `make formal`, are listed in the following table.
 |-------------------------------------------------------------------------|-------------------|---------------|-------------------------|-------------------|---------------|
 | 64 reads and 32 writes on the bus, per-client quotas, shared pools      | `hy_axi_arbiter`  | smtbmc yices  | unbounded (k-induction) | pass              | `make formal` |
 | RREADY held high, each read beat to the client that issued the read     | `hy_axi_arbiter`  | smtbmc yices  | unbounded (k-induction) | pass              | `make formal` |
-| A tag owned by one quad, one request and one pick per quad              | `hy_quad_order`   | smtbmc yices  | 12                      | time-out          | `make formal` |
-| A pick only when the quad is first at each of its pixels                | `hy_quad_order`   | smtbmc yices  | 12                      | time-out          | `make formal` |
+| A tag owned by one quad, one request and one pick per quad              | `hy_quad_order`   | smtbmc yices  | 12                      | pass              | `make formal` |
+| A pick only when the quad is first at each of its pixels                | `hy_quad_order`   | smtbmc yices  | 12                      | pass              | `make formal` |
 | Request within 4 clocks of registration, pick within 6 of return        | `hy_quad_order`   | smtbmc yices  | 12                      | pass              | `make formal` |
 | No chunk handed out twice in a pass, none past the heap                 | `hy_list_manager` | smtbmc yices  | 12                      | pass              | `make formal` |
 | A link names a later list chunk of the pass                             | `hy_list_manager` | smtbmc yices  | 12                      | pass, not reached | `make formal` |
@@ -205,19 +205,20 @@ branches never hit in the large build), the rotating pickers of
 Both builds fail only because `review_dr7` ran past the 900-second limit of a
 run, so its counts are missing from the figures above.
 
-On this machine, shared with other builds at a load near 35, `make formal`
-took 15 minutes and `make coverage` 19.5 minutes of wall time, run side by
-side with `NPROC=3`. This is far over the budget of well under 8 minutes for
-both, and the time on an idle 8-core machine has not been measured.
+On this machine, shared with other builds, `make formal` took 3.2 minutes of
+wall time on its own (load near 15). Run side by side with `make coverage`
+(load near 35, `NPROC=3`), `make formal` took 15 minutes and `make coverage`
+19.5 minutes. This is far over the budget of well under 8 minutes for both,
+and the time on an idle 8-core machine has not been measured.
 
 Known issues of these targets:
 
 1. `review_dr7` does not finish within 900 seconds in the coverage builds on
    this machine, so `make coverage` fails in both builds.
 2. The ordering task of the quad ordering proof ran past its 900-second
-   limit in `make formal` while the proofs and the coverage runs shared the
-   machine, so `make formal` fails. Run alone with the same depth, the same
-   task passed in 141 seconds.
+   limit when `make formal` and `make coverage` ran side by side on the
+   loaded machine, so `make formal` failed there. On its own, `make formal`
+   passed with that task taking 192 seconds.
 3. The cover point `cover_read_error_list` is never hit, because no test of
    the lists returns an error on a list manager header read.
 4. The list manager proof does not reach a link write or a flush within its
