@@ -196,25 +196,28 @@ The coverage figures, measured by `make coverage`, are listed in the following t
 
 | Build | Lines                 | Branches              | Threshold | Cover points hit | Runs passed | Result | Make target     |
 |-------|-----------------------|-----------------------|-----------|------------------|-------------|--------|-----------------|
-| Large | 96.7 % (1302 of 1346) | 96.2 % (1678 of 1744) | 90 %      | 358 of 359       | 56 of 57    | fail   | `make coverage` |
-| Small | 96.2 % (1295 of 1346) | 96.3 % (1675 of 1740) | 90 %      | 357 of 358       | 56 of 57    | fail   | `make coverage` |
+| Large | 96.7 % (1302 of 1346) | 96.2 % (1678 of 1744) | 90 %      | 358 of 359       | 57 of 57    | pass   | `make coverage` |
+| Small | 96.2 % (1295 of 1346) | 96.3 % (1675 of 1740) | 90 %      | 357 of 358       | 57 of 57    | pass   | `make coverage` |
 
 The largest holes are the RAM wrappers (`hy_ram_1r1w.sv`, 30 lines and 20
 branches never hit in the large build), the rotating pickers of
 `hy_quad_order_pick.sv` and the free lists of `hy_quad_order_reserve.sv`.
-Both builds fail only because `review_dr7` ran past the 900-second limit of a
-run, so its counts are missing from the figures above.
+The one cover point never hit is `cover_read_error_list`, a known issue.
 
-On this machine, shared with other builds, `make formal` took 3.2 minutes of
-wall time on its own (load near 15). Run side by side with `make coverage`
-(load near 35, `NPROC=3`), `make formal` took 15 minutes and `make coverage`
-19.5 minutes. This is far over the budget of well under 8 minutes for both,
-and the time on an idle 8-core machine has not been measured.
+On this machine, shared with other builds, each target was timed on its own
+with `NPROC=3` at a load near 15: `make formal` took 3.2 minutes and
+`make coverage` 6.1 minutes of wall time, 9.3 minutes together against the
+budget of well under 8 minutes for both. The coverage time leaves out the two
+coverage builds, which were already made. Built one after the other at a
+load near 30 they took 15.6 minutes. Run side by side at a load near 35,
+they took 15 and 19.5 minutes and both failed on time limits. The time on an
+idle 8-core machine has not been measured.
 
 Known issues of these targets:
 
-1. `review_dr7` does not finish within 900 seconds in the coverage builds on
-   this machine, so `make coverage` fails in both builds.
+1. `review_dr7` is the longest run of the coverage builds. At a load near
+   35 it passed its 900-second limit in both builds and `make coverage`
+   failed, while at a load near 15 it finished and the target passed.
 2. The ordering task of the quad ordering proof ran past its 900-second
    limit when `make formal` and `make coverage` ran side by side on the
    loaded machine, so `make formal` failed there. On its own, `make formal`
