@@ -160,15 +160,14 @@ The inputs are restricted as follows, and what they leave out is not proven.
   outputs free and constrains them to the map's rule (a key is listed once
   its list was started in this pass). The map itself is not proven.
 
-The reach of the bounded proofs was measured with the cover tasks that
-`make formal-reach` runs. The quad ordering cover run reached two quads that
-share a pixel at step 7 and a pick at step 10, and had not reached the pick
-of the younger of two such quads when it timed out in step 10. A cover run
-of an earlier form of the list manager proof (heap of three to eight chunks)
-reached a record at step 5 and a list chunk at step 7, and had reached no
-link write and no flush when it timed out in step 10. The link and flush
-rows therefore hold only because their case does not occur within the
-depth.
+The reach of the bounded proofs was measured by `make formal-reach` with
+cover statements at the proof depths. Within 12 clocks the quad ordering
+proof reaches two quads that share a pixel (step 7), a pick (step 10) and a
+pick after two quads came to share a pixel (step 10). The list manager proof
+reaches a record (step 5), a list chunk (step 7) and exhaustion (step 10), but
+no write into a list chunk and no flush, so its link and flush rows hold only
+because their case does not occur within the depth. `make formal-reach`
+fails on these two unreached covers.
 
 The simulation forms are concurrent assertions at the end of
 `hy_axi_arbiter.sv` (pools, quotas, RREADY, read beats only to a client with
@@ -224,10 +223,9 @@ Known issues of these targets:
    passed with that task taking 192 seconds.
 3. The cover point `cover_read_error_list` is never hit, because no test of
    the lists returns an error on a list manager header read.
-4. The list manager proof does not reach a link write or a flush within its
-   depth, and the quad ordering proof does not reach the pick of a quad that
-   waited on an older one at its pixel. Deeper proofs ran past the time
-   limit.
+4. The list manager proof reaches no write into a list chunk and no flush
+   within its depth of 12, so its link and flush properties are not
+   exercised. Deeper runs passed the time limit on this machine.
 5. The list manager elaborates in slang only with four or more sets, because
    `hy_list_manager_tags.sv` selects a reversed range when a set index has no
    y bits. The unit testbench builds two sets with Verilator.
