@@ -7,18 +7,18 @@ module hy_quad_order_formal
 (
     input logic i_clk,
 
-    input logic     i_quad_valid,
-    input hy_quad_t i_quad,
-    input logic     i_shd_req_ready,
-    input logic     i_shd_rsp_valid,
-    input logic     [TAG_W-1:0] i_rsp_tag,
-    input hy_shd_rsp_t i_shd_rsp,
-    input logic     [3:0] i_kill,
-    input logic     [3:0] i_kill_sample,
-    input logic     i_retire_go
+    input logic                    i_quad_valid,
+    input hy_quad_t                i_quad,
+    input logic                    i_shd_req_ready,
+    input logic                    i_shd_rsp_valid,
+    input logic        [TAG_W-1:0] i_rsp_tag,
+    input hy_shd_rsp_t             i_shd_rsp,
+    input logic        [      3:0] i_kill,
+    input logic        [      3:0] i_kill_sample,
+    input logic                    i_retire_go
 );
 
-  // Quads in flight at once, quad positions per side and pixel queue depth
+  // Quads in flight at once, quad positions per side, age counter width
   localparam int LIVE_MAX  = 4;
   localparam int SIDE      = 2;
   localparam int AGE_W     = 5;
