@@ -48,6 +48,8 @@ include dv/unit/list_manager/unit.mk
 include dv/unit/binner/unit.mk
 include dv/unit/ram/unit.mk
 include dv/mutants/mutants.mk
+include dv/coverage/coverage.mk
+include dv/formal/formal.mk
 
 test: test-ref test-ram test-list-manager test-binner test-quad-order test-top measure
 
