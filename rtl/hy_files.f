@@ -43,6 +43,7 @@ rtl/hy_tile_scheduler_reads.sv
 rtl/hy_tile_scheduler.sv
 rtl/hy_setup_seed.sv
 rtl/hy_setup_mul.sv
+rtl/hy_setup_recip.sv
 rtl/hy_setup.sv
 rtl/hy_raster_walk.sv
 rtl/hy_raster_eval.sv

@@ -22,33 +22,9 @@ module hy_setup
     output hy_setup_pkg::hy_setup_t o_setup
 );
 
-  // ==========================================================================
-  // Stage plan
-  // ==========================================================================
-
-  // Every stage moves together, so a value computed from stage n and
-  // registered belongs to the item in stage n + 1. Multipliers take three.
-  localparam int ST_DIFF = 1;
-  localparam int ST_ABS = 5;
-  localparam int ST_NORM = 6;
-  localparam int ST_T1 = 9;
-  localparam int ST_RT1 = 12;
-  localparam int ST_R1 = 13;
-  localparam int ST_T2 = 16;
-  localparam int ST_NDIFF = 16;
-  localparam int ST_RT2 = 19;
-  localparam int ST_R2 = 20;
-  localparam int ST_NR = 23;
-  localparam int ST_GRAD = 24;
-  localparam int ST_GPROD = 27;
-  localparam int ST_OUT = 28;
-  localparam int STAGES = ST_OUT + 1;
-
-  localparam int AREA_W = 2 * DIFF_W + 1;
   localparam int DZ_W = DEPTH_W + 1;
   localparam int N_W = DZ_W + DIFF_W + 1;
   localparam int NR_P_W = N_W + RECIP_W + 1;
-  localparam int MR_W = 25;
   localparam int PX_W = 13;
   localparam int OFF_U_W = 6;
 
@@ -67,10 +43,12 @@ module hy_setup
     logic [2:0][DEPTH_W-1:0] z;
   } carry_t;
 
-  logic   adv;
-  logic   valid_r  [STAGES];
-  carry_t carry_r  [STAGES];
-  carry_t carry_in;
+  // The carry is a packed shift register, so synthesis keeps it in flops
+  // instead of inferring one wide memory. Nothing reads it past ST_GPROD.
+  logic                adv;
+  logic                valid_r  [STAGES];
+  carry_t [ST_GPROD:0] carry_r;
+  carry_t              carry_in;
 
   assign adv          = !valid_r[ST_OUT] || i_setup_ready;
   assign o_work_ready = adv && i_rst_n;
@@ -104,7 +82,7 @@ module hy_setup
   always_ff @(posedge i_clk) begin
     if (adv) begin
       carry_r[0] <= carry_in;
-      for (int s = 1; s < STAGES; s++) begin
+      for (int s = 1; s <= ST_GPROD; s++) begin
         carry_r[s] <= carry_r[s-1];
       end
     end
@@ -127,212 +105,43 @@ module hy_setup
   endfunction
 
   // ==========================================================================
-  // Area
+  // Area reciprocal
   // ==========================================================================
 
-  logic signed [DIFF_W-1:0] dx1_r;
-  logic signed [DIFF_W-1:0] dy1_r;
-  logic signed [DIFF_W-1:0] dx2_r;
-  logic signed [DIFF_W-1:0] dy2_r;
+  logic               area_swap;
+  logic               area_zero;
+  logic [        5:0] area_lead;
+  logic [RECIP_W-1:0] recip2_r;
+  logic               swap_r    [STAGES];
+  logic               zero_r    [STAGES];
+  logic [        5:0] lead_r    [STAGES];
+
+  hy_setup_recip u_recip (
+      .i_clk  (i_clk),
+      .i_en   (adv),
+      .i_x    (carry_r[ST_DIFF-1].x),
+      .i_y    (carry_r[ST_DIFF-1].y),
+      .o_swap (area_swap),
+      .o_zero (area_zero),
+      .o_lead (area_lead),
+      .o_recip(recip2_r)
+  );
 
   always_ff @(posedge i_clk) begin
     if (adv) begin
-      dx1_r <= vdiff(carry_r[ST_DIFF-1].x[1], carry_r[ST_DIFF-1].x[0]);
-      dy1_r <= vdiff(carry_r[ST_DIFF-1].y[1], carry_r[ST_DIFF-1].y[0]);
-      dx2_r <= vdiff(carry_r[ST_DIFF-1].x[2], carry_r[ST_DIFF-1].x[0]);
-      dy2_r <= vdiff(carry_r[ST_DIFF-1].y[2], carry_r[ST_DIFF-1].y[0]);
-    end
-  end
-
-  logic signed [2*DIFF_W-1:0] area_pos;
-  logic signed [2*DIFF_W-1:0] area_neg;
-
-  hy_setup_mul #(
-      .A_W(DIFF_W),
-      .B_W(DIFF_W)
-  ) u_mul_area_pos (
-      .i_clk(i_clk),
-      .i_en (adv),
-      .i_a  (dx1_r),
-      .i_b  (dy2_r),
-      .o_p  (area_pos)
-  );
-
-  hy_setup_mul #(
-      .A_W(DIFF_W),
-      .B_W(DIFF_W)
-  ) u_mul_area_neg (
-      .i_clk(i_clk),
-      .i_en (adv),
-      .i_a  (dx2_r),
-      .i_b  (dy1_r),
-      .o_p  (area_neg)
-  );
-
-  // Both differences are formed so the sign picks one without a negate
-  logic signed [AREA_W-1:0] area_fwd;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [AREA_W-1:0] area_rev;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic        [AREA_W-2:0] area_abs_r;
-  logic                     swap_r     [STAGES];
-  logic                     zero_r     [STAGES];
-
-  assign area_fwd = AREA_W'(area_pos) - AREA_W'(area_neg);
-  assign area_rev = AREA_W'(area_neg) - AREA_W'(area_pos);
-
-  always_ff @(posedge i_clk) begin
-    if (adv) begin
-      area_abs_r <= area_fwd[AREA_W-1] ? area_rev[AREA_W-2:0] : area_fwd[AREA_W-2:0];
-      swap_r[ST_ABS] <= area_fwd[AREA_W-1];
-      zero_r[ST_ABS] <= (area_fwd == '0);
-      for (int s = ST_ABS + 1; s < STAGES; s++) begin
+      swap_r[ST_ABS+1]  <= area_swap;
+      zero_r[ST_ABS+1]  <= area_zero;
+      lead_r[ST_NORM+1] <= area_lead;
+      for (int s = ST_ABS + 2; s < STAGES; s++) begin
         swap_r[s] <= swap_r[s-1];
         zero_r[s] <= zero_r[s-1];
       end
-    end
-  end
-
-  // ==========================================================================
-  // Reciprocal seed
-  // ==========================================================================
-
-  logic [       5:0] lead;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [AREA_W-2:0] area_norm;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [      23:0] mant;
-  logic [      23:0] seed;
-
-  always_comb begin
-    lead = '0;
-    for (int b = 0; b < AREA_W - 1; b++) begin
-      if (area_abs_r[b]) begin
-        lead = 6'(b);
+      for (int s = ST_NORM + 2; s <= ST_NR; s++) begin
+        lead_r[s] <= lead_r[s-1];
       end
     end
   end
 
-  assign area_norm = area_abs_r << (6'(AREA_W - 2) - lead);
-  assign mant      = area_norm[AREA_W-2-:24];
-
-  hy_setup_seed u_seed (
-      .i_index(mant[22:17]),
-      .o_seed (seed)
-  );
-
-  logic [ 5:0] lead_r  [STAGES];
-  logic [23:0] mant_r  [STAGES];
-  logic [23:0] recip0_r[STAGES];
-
-  always_ff @(posedge i_clk) begin
-    if (adv) begin
-      lead_r[ST_NORM]   <= lead;
-      mant_r[ST_NORM]   <= mant;
-      recip0_r[ST_NORM] <= seed;
-      for (int s = ST_NORM + 1; s < STAGES; s++) begin
-        lead_r[s]   <= lead_r[s-1];
-        mant_r[s]   <= mant_r[s-1];
-        recip0_r[s] <= recip0_r[s-1];
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Newton-Raphson steps
-  // ==========================================================================
-
-  // Each step is T = (M*R) >> 23, then R = (R*2^25 - R*T) >> 24. T can
-  // pass 2^24 slightly, so it is carried as a 26-bit signed operand.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [ 2*MR_W-1:0] mr1;
-  logic signed [ 2*MR_W-1:0] mr2;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [   2*MR_W:0] rt1;
-  logic signed [   2*MR_W:0] rt2;
-  logic signed [     MR_W:0] t1;
-  logic signed [     MR_W:0] t2;
-  logic        [       23:0] recip1_r [STAGES];
-  logic        [RECIP_W-1:0] recip2_r;
-
-  hy_setup_mul #(
-      .A_W(MR_W),
-      .B_W(MR_W)
-  ) u_mul_mr1 (
-      .i_clk(i_clk),
-      .i_en (adv),
-      .i_a  ($signed({1'b0, mant_r[ST_NORM]})),
-      .i_b  ($signed({1'b0, recip0_r[ST_NORM]})),
-      .o_p  (mr1)
-  );
-
-  assign t1 = $signed({1'b0, mr1[23+:MR_W]});
-
-  hy_setup_mul #(
-      .A_W(MR_W),
-      .B_W(MR_W + 1)
-  ) u_mul_rt1 (
-      .i_clk(i_clk),
-      .i_en (adv),
-      .i_a  ($signed({1'b0, recip0_r[ST_T1]})),
-      .i_b  (t1),
-      .o_p  (rt1)
-  );
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [RECIP_W:0] nr_update(logic [23:0] r, logic signed [2*MR_W:0] rt);
-    logic signed [2*MR_W+1:0] scaled;
-    scaled = $signed({2'b0, r, 25'b0}) - (2 * MR_W + 2)'(rt);
-    return scaled[24+:RECIP_W+1];
-  endfunction
-
-  logic [RECIP_W:0] recip1_full;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [RECIP_W:0] recip2_full;
-
-  assign recip1_full = nr_update(recip0_r[ST_RT1], rt1);
-
-  always_ff @(posedge i_clk) begin
-    if (adv) begin
-      recip1_r[ST_R1] <= recip1_full[23:0];
-      for (int s = ST_R1 + 1; s < STAGES; s++) begin
-        recip1_r[s] <= recip1_r[s-1];
-      end
-    end
-  end
-
-  hy_setup_mul #(
-      .A_W(MR_W),
-      .B_W(MR_W)
-  ) u_mul_mr2 (
-      .i_clk(i_clk),
-      .i_en (adv),
-      .i_a  ($signed({1'b0, mant_r[ST_R1]})),
-      .i_b  ($signed({1'b0, recip1_r[ST_R1]})),
-      .o_p  (mr2)
-  );
-
-  assign t2 = $signed({1'b0, mr2[23+:MR_W]});
-
-  hy_setup_mul #(
-      .A_W(MR_W),
-      .B_W(MR_W + 1)
-  ) u_mul_rt2 (
-      .i_clk(i_clk),
-      .i_en (adv),
-      .i_a  ($signed({1'b0, recip1_r[ST_T2]})),
-      .i_b  (t2),
-      .o_p  (rt2)
-  );
-
-  assign recip2_full = nr_update(recip1_r[ST_RT2], rt2);
-
-  always_ff @(posedge i_clk) begin
-    if (adv) begin
-      recip2_r <= (recip2_full > (RECIP_W + 1)'(1 << 24)) ? RECIP_W'(1 << 24)
-                                                          : recip2_full[RECIP_W-1:0];
-    end
-  end
 
   // ==========================================================================
   // Depth normals
@@ -768,7 +577,7 @@ module hy_setup
       (valid_r[ST_R2] && !zero_r[ST_R2]) |-> (recip2_r > RECIP_W'(1 << 22));
   endproperty
   assert property (p_recip_range)
-  else $error("reciprocal %0d out of range for mantissa %0d", recip2_r, mant_r[ST_R2]);
+  else $error("reciprocal %0d out of range", recip2_r);
 `endif
 
 endmodule

@@ -62,6 +62,28 @@ package hy_setup_pkg;
   } hy_setup_t;
 
   // ==========================================================================
+  // Setup stage plan
+  // ==========================================================================
+
+  // Every stage moves together, so a value computed from stage n and
+  // registered belongs to the item in stage n + 1. Multipliers take three.
+  localparam int ST_DIFF = 1;
+  localparam int ST_ABS = 5;
+  localparam int ST_NORM = 6;
+  localparam int ST_T1 = 9;
+  localparam int ST_RT1 = 12;
+  localparam int ST_R1 = 13;
+  localparam int ST_T2 = 16;
+  localparam int ST_NDIFF = 16;
+  localparam int ST_RT2 = 19;
+  localparam int ST_R2 = 20;
+  localparam int ST_NR = 23;
+  localparam int ST_GRAD = 24;
+  localparam int ST_GPROD = 27;
+  localparam int ST_OUT = 28;
+  localparam int STAGES = ST_OUT + 1;
+
+  // ==========================================================================
   // Rasterizer internals
   // ==========================================================================
 
