@@ -334,7 +334,9 @@ module hy_raster_walk
 
   // A full count holds the walk rather than wrap. The block is pushed only
   // when it moves on, because the decision may change while the walk waits.
-  assign adv             = i_blk_room && !(accept && pend_full);
+  // A nonzero count already skips the coarse test, so the hold leaves out
+  // the bounds compare, which keeps it off the path to o_setup_ready.
+  assign adv             = i_blk_room && !(s3_valid_r && (s3_mask_r != '0) && pend_full);
 
   // Rejected blocks still go to the evaluator, which counts their covered
   // quads and drops them, so the counters do not depend on the bounds.
@@ -408,6 +410,11 @@ module hy_raster_walk
       (o_blk_push && o_blk.quad_mask != '0 && !o_blk.reject) |-> accept;
   endproperty
   assert property (p_accept_has_sub_blocks);
+
+  property p_full_count_not_rejected;
+    @(posedge i_clk) disable iff (!i_rst_n) pend_full |-> !coarse_reject;
+  endproperty
+  assert property (p_full_count_not_rejected);
 
   property p_reject_pushed;
     @(posedge i_clk) disable iff (!i_rst_n) o_reject |-> (o_blk_push && o_blk.reject && !accept);
