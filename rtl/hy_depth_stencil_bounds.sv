@@ -227,6 +227,95 @@ module hy_depth_stencil_bounds
       open_r <= open;
     end
   end
+
+  // A tile start arms its buffer and loads the cleared or reloaded range
+  property p_start_live;
+    @(posedge i_clk) disable iff (!i_rst_n) i_tile_start_valid |=> o_bounds_live[$past(
+        i_tile_start.buf_id
+    )] && (o_bounds_seq[$past(
+        i_tile_start.buf_id
+    )] == $past(
+        i_tile_start.seq
+    ));
+  endproperty
+  assert property (p_start_live);
+
+  for (genvar b = 0; b < BLOCKS; b++) begin : g_block_check
+    property p_start_clear;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        (i_tile_start_valid && !i_tile_start.op.reload) |=>
+          (o_bounds[$past(
+          i_tile_start.buf_id
+      )][b].zmin == $past(
+          i_clear_depth
+      )) && (o_bounds[$past(
+          i_tile_start.buf_id
+      )][b].zmax == $past(
+          i_clear_depth
+      ));
+    endproperty
+    assert property (p_start_clear);
+
+    property p_start_reload;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        (i_tile_start_valid && i_tile_start.op.reload) |=>
+          (o_bounds[$past(
+          i_tile_start.buf_id
+      )][b].zmin == '0) && (o_bounds[$past(
+          i_tile_start.buf_id
+      )][b].zmax == DEPTH_MAX);
+    endproperty
+    assert property (p_start_reload);
+  end
+
+  // Every blk_last event returns one pending decrement a clock later
+  for (genvar l = 0; l < LANES; l++) begin : g_lane_check
+    property p_dec_follows_last;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        (i_ev_valid[l] && i_ev[l].blk_last) |=>
+          o_pend_dec_valid[l] && (o_pend_dec_buf[l] == $past(
+          i_ev[l].buf_id
+      )) && (o_pend_dec_blk[l] == $past(
+          i_ev[l].blk
+      ));
+    endproperty
+    assert property (p_dec_follows_last);
+
+    property p_dec_has_last;
+      @(posedge i_clk) disable iff (!i_rst_n) o_pend_dec_valid[l] |-> $past(
+          i_ev_valid[l] && i_ev[l].blk_last
+      );
+    endproperty
+    assert property (p_dec_has_last);
+
+    // A widening event leaves the range of its block covering the event
+    property p_widen_covers;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        (i_ev_valid[l] && i_ev[l].widen && !i_tile_start_valid && (tighten == '0)) |=>
+          (o_bounds[$past(
+          i_ev[l].buf_id
+      )][$past(
+          i_ev[l].blk
+      )].zmin <= $past(
+          i_ev[l].zmin
+      )) && (o_bounds[$past(
+          i_ev[l].buf_id
+      )][$past(
+          i_ev[l].blk
+      )].zmax >= $past(
+          i_ev[l].zmax
+      ));
+    endproperty
+    assert property (p_widen_covers);
+  end
+
+  // Bounds of a buffer change only by an event or a tile start
+  property p_bounds_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) (!i_tile_start_valid && (i_ev_valid == '0)) |=> $stable(
+        o_bounds
+    );
+  endproperty
+  assert property (p_bounds_stable);
 `endif
 
 endmodule

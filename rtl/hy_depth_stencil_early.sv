@@ -108,6 +108,8 @@ module hy_depth_stencil_early
     hy_depth_stencil_fetch #(
         .FWD_N(FWD_N)
     ) u_fetch (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
         .i_addr      (lane_addr(r_lane_r[l].tq)),
         .i_flag      (r_flag_r[l]),
         .i_clear_word(i_clear_word),

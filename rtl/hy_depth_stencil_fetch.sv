@@ -10,6 +10,11 @@ module hy_depth_stencil_fetch
 #(
     parameter int FWD_N = 4
 ) (
+    // Clock and reset are used by the assertions only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  hy_tm_addr_t                  i_addr,
     input  logic                         i_flag,
     input  logic             [     31:0] i_clear_word,
@@ -32,5 +37,42 @@ module hy_depth_stencil_fetch
       end
     end
   end
+
+`ifndef SYNTHESIS
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  logic [FWD_N-1:0] hit;
+  logic [FWD_N-1:0] first_hit;
+
+  always_comb begin
+    for (int i = 0; i < FWD_N; i++) begin
+      hit[i] = i_fwd_valid[i] && (i_fwd_addr[i] == i_addr);
+    end
+    first_hit = hit & ~(hit - 1'b1);
+  end
+
+  for (genvar i = 0; i < FWD_N; i++) begin : g_fwd_check
+    property p_first_source_wins;
+      @(posedge i_clk) disable iff (!i_rst_n) first_hit[i] |-> (o_word == i_fwd_data[i]);
+    endproperty
+    assert property (p_first_source_wins);
+  end
+
+  property p_clear_word_without_hit;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (hit == '0 && i_flag) |-> (o_word == {QUAD_SAMPLES{i_clear_word}});
+  endproperty
+  assert property (p_clear_word_without_hit);
+
+  property p_ram_word_without_hit;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (hit == '0 && !i_flag) |-> (o_word == i_rd_data[i_addr.buf_id][addr_bank(
+        i_addr
+    )]);
+  endproperty
+  assert property (p_ram_word_without_hit);
+`endif
 
 endmodule

@@ -181,6 +181,73 @@ module hy_depth_stencil_mem
       end
     end
   end
+
+  // Side reads return two clocks later, in order
+  property p_side_return;
+    @(posedge i_clk) disable iff (!i_rst_n) i_side_rd |-> ##2 o_side_valid;
+  endproperty
+  assert property (p_side_return);
+
+  property p_side_requested;
+    @(posedge i_clk) disable iff (!i_rst_n) o_side_valid |-> $past(
+        i_side_rd, 2
+    );
+  endproperty
+  assert property (p_side_requested);
+
+  // A fast clear sets every flag of its buffer, and a write clears its own
+  property p_clear_sets_flags;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (i_clear_valid && (i_wr_valid == '0)) |=> (o_flags[$past(
+        i_clear_buf
+    )] == '1);
+  endproperty
+  assert property (p_clear_sets_flags);
+
+  for (genvar i = 0; i < WR_N; i++) begin : g_wr_check
+    property p_write_clears_flag;
+      @(posedge i_clk) disable iff (!i_rst_n) i_wr_valid[i] |=> !o_flags[$past(
+          i_wr_addr[i].buf_id
+      )][$past(
+          i_wr_addr[i].quad
+      )];
+    endproperty
+    assert property (p_write_clears_flag);
+  end
+
+  // Flags change only by a clear or a write
+  property p_flags_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) (!i_clear_valid && (i_wr_valid == '0)) |=> $stable(
+        o_flags
+    );
+  endproperty
+  assert property (p_flags_stable);
+
+  // Every bank RAM has one write port
+  for (genvar k = 0; k < TILE_BUFS; k++) begin : g_buf_check
+    for (genvar b = 0; b < BANKS; b++) begin : g_bank_check
+      logic [WR_N-1:0] writers;
+
+      always_comb begin
+        for (int i = 0; i < WR_N; i++) begin
+          writers[i] = i_wr_valid[i] && (int'(i_wr_addr[i].buf_id) == k) &&
+              (int'(addr_bank(i_wr_addr[i])) == b);
+        end
+      end
+
+      property p_one_writer;
+        @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+            writers
+        );
+      endproperty
+      assert property (p_one_writer);
+
+      property p_write_enable;
+        @(posedge i_clk) disable iff (!i_rst_n) wr_en[k][b] == (writers != '0);
+      endproperty
+      assert property (p_write_enable);
+    end
+  end
 `endif
 
 endmodule
