@@ -110,7 +110,6 @@ module hy_fifo #(
     logic [          1:0] out_used;
     logic                 bypass;
 
-
     // Buffer words still taken after this clock, counting the read in flight
     assign out_used = out_count_r + 2'(rd_pending_r) - 2'(pop);
     assign bypass   = push && (ram_count_r == '0) && (out_used != 2'd2);
@@ -151,13 +150,13 @@ module hy_fifo #(
         .i_wr_data(i_data)
     );
 
-    // Returning read data is older than a bypassed word, and the two never
-    // arrive together because a bypass needs an empty RAM
-    logic out_fill;
+    // Returning read data is older than a bypassed word that arrives in the
+    // same clock, so it takes the tail and the bypassed word the slot after
     logic out_tail;
+    logic bypass_slot;
 
-    assign out_fill = rd_pending_r || bypass;
-    assign out_tail = out_head_r ^ out_count_r[0];
+    assign out_tail    = out_head_r ^ out_count_r[0];
+    assign bypass_slot = out_tail ^ rd_pending_r;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -165,13 +164,16 @@ module hy_fifo #(
         out_count_r <= '0;
       end else begin
         out_head_r  <= out_head_r ^ pop;
-        out_count_r <= out_count_r + 2'(out_fill) - 2'(pop);
+        out_count_r <= out_count_r + 2'(rd_pending_r) + 2'(bypass) - 2'(pop);
       end
     end
 
     always_ff @(posedge i_clk) begin
-      if (out_fill) begin
-        out_r[out_tail] <= rd_pending_r ? ram_rd_data : i_data;
+      if (rd_pending_r) begin
+        out_r[out_tail] <= ram_rd_data;
+      end
+      if (bypass) begin
+        out_r[bypass_slot] <= i_data;
       end
     end
 
@@ -179,10 +181,10 @@ module hy_fifo #(
     assign o_data  = out_r[out_head_r];
 
 `ifndef SYNTHESIS
-    property p_no_double_fill;
-      @(posedge i_clk) disable iff (!i_rst_n) !(rd_pending_r && bypass);
+    property p_buffer_range;
+      @(posedge i_clk) disable iff (!i_rst_n) out_count_r <= 2'd2;
     endproperty
-    assert property (p_no_double_fill);
+    assert property (p_buffer_range);
 
     property p_ram_backed_by_buffer;
       @(posedge i_clk) disable iff (!i_rst_n)
