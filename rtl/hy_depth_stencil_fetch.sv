@@ -66,9 +66,11 @@ module hy_depth_stencil_fetch
   endproperty
   assert property (p_clear_word_without_hit);
 
+  // An idle lane can hold a buffer number past the last buffer
   property p_ram_word_without_hit;
     @(posedge i_clk) disable iff (!i_rst_n)
-      (hit == '0 && !i_flag) |-> (o_word == i_rd_data[i_addr.buf_id][addr_bank(
+      (hit == '0 && !i_flag && (int'(i_addr.buf_id) < TILE_BUFS)) |->
+        (o_word == i_rd_data[i_addr.buf_id][addr_bank(
         i_addr
     )]);
   endproperty
