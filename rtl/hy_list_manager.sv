@@ -677,7 +677,7 @@ module hy_list_manager
 
   property p_formal_flush_empty;
     @(posedge i_clk) disable iff (!i_rst_n)
-      o_flush_done |-> (reserved_r == '0) && (q_count_r == '0) && !lk_valid_r && app_idle && wr_idle;
+      o_flush_done |-> (reserved_r == '0) && q_empty && !lk_valid_r && app_idle && wr_idle;
   endproperty
   assert property (p_formal_flush_empty);
 `endif
