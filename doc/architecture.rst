@@ -131,10 +131,35 @@ Tile buffers
 The large build has two tile buffers and the small build three, because a
 16x16 tile renders in less time than one shader latency plus the resolve of
 the tile before it. Each buffer holds per-sample D24S8 and color in four quad
-banks. A tile is cleared by setting per-quad clear flags. Each 8x8 block is
-resolved and written back as soon as the tile's end token has passed
-registration and the block's in-flight count is zero, so writeback of one
-tile overlaps rendering of the next.
+banks. A tile is cleared by setting per-quad clear flags. A tile claims its
+buffer with its first beat into the early test, quad or end token, so a tile
+with no quad is still cleared or reloaded before it is read out.
+
+Resolve and writeback
+=====================
+
+Once a tile's end token has passed registration, each 8x8 block is resolved
+as soon as its in-flight count is zero, in the order the blocks complete. The
+resolve reads one quad from each of the four quad banks per clock (an aligned
+4x4-pixel square) in both builds, so a block takes four clocks, and puts the
+16 box-filtered pixels into the writeback buffer.
+
+The writeback buffer holds one resolved tile (4 KB in the large build, 1 KB in
+the small one). Each pixel row of a square is one 128-bit word, and the banks
+are split by the row's two low bits and, in the large build, by the word's
+place in the 256-bit beat, so a square is one write to four banks and a beat
+is one read. Every square has a fixed slot with a full bit. The resolve writes
+a square only into an empty slot. The writer sends one burst per tile row once
+every square of the row's four-row band is full, and empties the band after
+its last row. The next tile's resolve therefore starts while the writer still
+drains the previous tile, and waits only for the slots it needs.
+
+A tile buffer is released when every reader of it has finished: the resolve,
+and the depth-stencil store or the spill when there is one. Spills, reloads
+and stores move per-sample data straight between the tile buffer and AXI at
+the AXI rate. Tiles with no work in the final pass are written with the clear
+color by a separate engine and use no tile buffer. The end of a pass waits
+for the writeback buffer to be empty and for every write response.
 
 Passes and partial render
 =========================

@@ -180,3 +180,74 @@ following table.
      - The rasterizer lowers the count itself when an accepted block yields
        no quad.
      - review_dr21
+
+Review of the writeback change
+==============================
+
+The resolve and writeback path was changed after the first measured rates
+(1.675 quads per clock in the large build and 0.837 in the small one, from
+``make measure``), because a tile buffer stayed held about 260 and 190 clocks
+after its tile's end token. The change was reviewed in the same way, and the
+cases that held are listed in the following table. The four review tests are
+specified here and not yet written, so they stand in the known-issues list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-22
+     - The last triangles of a 16x16 tile cover all four of its blocks, so the
+       four counts reach zero together about 126 clocks after the end token.
+       Read at one quad per clock, the four blocks take 64 clocks, and the
+       buffer is held about 190 clocks against the 192 that three buffers
+       allow. One resolved quad is one 128-bit beat, so a larger landing
+       buffer alone does not help.
+     - High
+     - The resolve reads one quad from each of the four quad banks per clock
+       in both builds (an aligned 4x4-pixel square) into a writeback buffer
+       of one resolved tile, banked to take 16 pixels per clock. The buffer
+       is released when its reads are done, not when its writes are.
+     - review_dr22 (not yet written): the throughput workload with the hold
+       time from end token to release (mean and maximum) printed per build;
+       make measure (throughput)
+   * - DR-23
+     - In a frame that stores depth, tile N's resolve finishes and releases
+       buffer A while the depth-stencil store still has most of its beats to
+       read. Tile N+2 claims and clears A, and the rest of tile N's depth is
+       written as clear values or as N+2's depths.
+     - High
+     - A buffer is released only when every reader has finished: the resolve,
+       and the depth-stencil store or the spill. An assertion checks that a
+       released buffer is not read until a tile claims it again.
+     - review_dr23 (not yet written): a frame of many tiles that stores depth,
+       under AXI write backpressure, with the depth-stencil surface compared
+       with the model
+   * - DR-24
+     - A tile spilled in an earlier pass with no triangle after the resume,
+       or a tile whose entries cover none of its samples, sends only its end
+       token. If only a quad claimed the buffer, the tile would be resolved
+       from the previous tile's samples.
+     - Medium
+     - The tile's first beat into the early test claims the buffer, quad or
+       end token, so the tile is cleared or reloaded first. The design
+       already claimed on the first beat.
+     - review_dr24 (not yet written): both cases at the top level, with the
+       image compared with the model
+   * - DR-25
+     - If every color write is one 32-byte block row, 32 outstanding writes
+       keep one beat per clock only while responses return within about 50
+       clocks. Also, a pass could end while resolved beats still wait in the
+       writeback buffer.
+     - Medium
+     - Color is written in bursts of one whole tile row, clipped to the
+       render target. The end of a pass waits for the writeback buffer to be
+       empty and for every write response, and an assertion checks that the
+       unit reports idle only with the buffer empty.
+     - review_dr25 (not yet written): the throughput workload with a write
+       response latency of 200 clocks, reported beside the main figure, and
+       a partial pass that ends while the write channel is stalled

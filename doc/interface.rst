@@ -561,6 +561,14 @@ At the end of the final pass every pixel inside the render target is written
 to the color surface as the box filter of its four samples, per channel
 ``(c0 + c1 + c2 + c3 + 2) >> 2`` at the channel's width.
 
+The color of a resolved tile is written one tile row per burst. A row burst
+starts at the tile's left edge and holds ``ceil(Wt/P)`` beats, where ``Wt``
+is the width of the tile inside the render target and ``P`` the pixels per
+beat (8 in the large build, 4 in the small one). WSTRB is low for pixels
+outside the render target. A clear-only tile is written one whole tile row
+per burst, with WSTRB low outside the render target. Rows of a tile below the
+render target are not written.
+
 Frames and passes
 =================
 
@@ -621,6 +629,9 @@ Shader responses                                 Any order, on the request's lan
 Two writes to one byte                           Never outstanding together
 A read of used bytes with a write outstanding    Never issued
 Writes to different tiles or surfaces            Order is free
+Color writes of two resolved tiles               Order is free; bursts of both may interleave
+Color writes of a clear-only and resolved tile   Order is free; bursts of both may interleave
+Depth-stencil store and color writes of a tile   Order is free; all complete before the pass ends
 Reads of lists and records                       Order is free; data is used in submission order
 Two frames                                       Strictly one after the other
 APB push while a frame runs                      Captured into the queue; the running frame is not affected

@@ -27,18 +27,20 @@ module hy_blend
     output logic [LANES-1:0]            o_retire_valid,
     output logic [LANES-1:0][TAG_W-1:0] o_retire_tag,
 
-    input  logic         i_col_rd_valid,
-    output logic         o_col_rd_ready,
-    input  hy_tm_addr_t  i_col_rd_addr,
-    output logic         o_col_rd_data_valid,
-    output hy_tm_group_t o_col_rd_data,
-    input  logic         i_col_wr_valid,
-    output logic         o_col_wr_ready,
-    input  hy_tm_addr_t  i_col_wr_addr,
-    input  hy_tm_data_t  i_col_wr_data
+    input  logic          i_col_rd_valid,
+    output logic          o_col_rd_ready,
+    input  hy_tm_addr_t   i_col_rd_addr,
+    input  logic          i_col_rd_square,
+    output logic          o_col_rd_data_valid,
+    output hy_tm_square_t o_col_rd_data,
+    input  logic          i_col_wr_valid,
+    output logic          o_col_wr_ready,
+    input  hy_tm_addr_t   i_col_wr_addr,
+    input  hy_tm_data_t   i_col_wr_data
 );
 
   localparam int BANKS = 4;
+  localparam int MEMBERS = 4;
   localparam int PIXELS = 4;
   localparam int BANK_DEPTH = QUADS_PER_TILE / BANKS;
   localparam int BANK_AW = QUAD_IDX_W - 2;
@@ -56,9 +58,21 @@ module hy_blend
     return {quad[QUAD_IDX_W-1:QUAD_W+1], quad[QUAD_W-1:1]};
   endfunction
 
-  // Member j of a side read group, j quads to the right of the first
-  function automatic logic [QUAD_IDX_W-1:0] member_of(logic [QUAD_IDX_W-1:0] quad, int j);
-    return {quad[QUAD_IDX_W-1:QUAD_W], quad[QUAD_W-1:0] + QUAD_W'(j)};
+  // Member j of a side read, in a 2x2 square or along the quad row
+  function automatic logic [QUAD_IDX_W-1:0] member_of(logic [QUAD_IDX_W-1:0] quad, logic square,
+                                                      int j);
+    logic [QUAD_W-1:0] qx;
+    logic [QUAD_W-1:0] qy;
+    qx = quad[QUAD_W-1:0];
+    qy = quad[QUAD_IDX_W-1:QUAD_W];
+    if (square) begin
+      return {qy | QUAD_W'(j >> 1), qx | QUAD_W'(j & 1)};
+    end
+    return {qy, qx + QUAD_W'(j)};
+  endfunction
+
+  function automatic logic member_used(logic square, int j);
+    return square || (j < LANES);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -72,23 +86,23 @@ module hy_blend
   // tile ahead, so the wait is bounded instead of minimal. The blend ready
   // stays a plain register.
   localparam int SIDE_WAIT_MAX = 8;
-  localparam int SIDE_WAIT_W   = $clog2(SIDE_WAIT_MAX + 1);
+  localparam int SIDE_WAIT_W = $clog2(SIDE_WAIT_MAX + 1);
 
-  logic                                    force_side_r;
-  logic        [SIDE_WAIT_W-1:0]           side_wait_r;
-  logic                                    blend_fire;
-  logic        [LANES-1:0]                 lane_fire;
-  logic        [      3:0]                 side_rd_banks;
-  logic                                    side_rd_conflict;
-  logic                                    side_rd_fire;
-  logic                                    side_wr_conflict;
-  logic                                    side_wr_fire;
+  logic                                          force_side_r;
+  logic        [SIDE_WAIT_W-1:0]                 side_wait_r;
+  logic                                          blend_fire;
+  logic        [      LANES-1:0]                 lane_fire;
+  logic        [            3:0]                 side_rd_banks;
+  logic                                          side_rd_conflict;
+  logic                                          side_rd_fire;
+  logic                                          side_wr_conflict;
+  logic                                          side_wr_fire;
 
-  logic        [LANES-1:0]                 lane_wr_valid;
-  logic        [LANES-1:0][     BUF_W-1:0] lane_wr_buf;
-  logic        [LANES-1:0][QUAD_IDX_W-1:0] lane_wr_quad;
-  logic        [LANES-1:0][           3:0] lane_wr_pixels;
-  hy_tm_data_t [LANES-1:0]                 lane_wr_data;
+  logic        [      LANES-1:0]                 lane_wr_valid;
+  logic        [      LANES-1:0][     BUF_W-1:0] lane_wr_buf;
+  logic        [      LANES-1:0][QUAD_IDX_W-1:0] lane_wr_quad;
+  logic        [      LANES-1:0][           3:0] lane_wr_pixels;
+  hy_tm_data_t [      LANES-1:0]                 lane_wr_data;
 
   assign o_blend_ready = !force_side_r;
   assign blend_fire    = i_blend_valid[0] && o_blend_ready;
@@ -96,8 +110,10 @@ module hy_blend
 
   always_comb begin
     side_rd_banks = '0;
-    for (int j = 0; j < LANES; j++) begin
-      side_rd_banks[bank_of(member_of(i_col_rd_addr.quad, j))] = 1'b1;
+    for (int j = 0; j < MEMBERS; j++) begin
+      if (member_used(i_col_rd_square, j)) begin
+        side_rd_banks[bank_of(member_of(i_col_rd_addr.quad, i_col_rd_square, j))] = 1'b1;
+      end
     end
   end
 
@@ -186,12 +202,14 @@ module hy_blend
       for (int k = 0; k < BANKS; k++) begin
 
         // Reads
-        for (int j = 0; j < LANES; j++) begin
-          if (side_rd_fire && i_col_rd_addr.buf_id == BUF_W'(b) && bank_of(
-                  member_of(i_col_rd_addr.quad, j)
+        for (int j = 0; j < MEMBERS; j++) begin
+          if (side_rd_fire && member_used(
+                  i_col_rd_square, j
+              ) && i_col_rd_addr.buf_id == BUF_W'(b) && bank_of(
+                  member_of(i_col_rd_addr.quad, i_col_rd_square, j)
               ) == 2'(k)) begin
             rd_en[b][k]  = 1'b1;
-            rd_row[b][k] = row_of(member_of(i_col_rd_addr.quad, j));
+            rd_row[b][k] = row_of(member_of(i_col_rd_addr.quad, i_col_rd_square, j));
           end
         end
         for (int l = 0; l < LANES; l++) begin
@@ -258,15 +276,15 @@ module hy_blend
     return words;
   endfunction
 
-  logic        [LANES-1:0][ BUF_W-1:0] lane_sel_buf_r;
-  logic        [LANES-1:0][       1:0] lane_sel_bank_r;
-  logic        [LANES-1:0][PIXELS-1:0] lane_clear_r;
-  hy_tm_data_t [LANES-1:0]             lane_dst;
+  logic        [  LANES-1:0][ BUF_W-1:0] lane_sel_buf_r;
+  logic        [  LANES-1:0][       1:0] lane_sel_bank_r;
+  logic        [  LANES-1:0][PIXELS-1:0] lane_clear_r;
+  hy_tm_data_t [  LANES-1:0]             lane_dst;
 
-  logic                                side_rd_pend_r;
-  logic        [BUF_W-1:0]             side_sel_buf_r;
-  logic        [LANES-1:0][       1:0] side_sel_bank_r;
-  logic        [LANES-1:0][PIXELS-1:0] side_clear_r;
+  logic                                  side_rd_pend_r;
+  logic        [  BUF_W-1:0]             side_sel_buf_r;
+  logic        [MEMBERS-1:0][       1:0] side_sel_bank_r;
+  logic        [MEMBERS-1:0][PIXELS-1:0] side_clear_r;
 
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < LANES; l++) begin
@@ -275,9 +293,11 @@ module hy_blend
       lane_clear_r[l]    <= clear_r[i_blend[l].buf_id][quad_index(i_blend[l].qx, i_blend[l].qy)];
     end
     side_sel_buf_r <= i_col_rd_addr.buf_id;
-    for (int j = 0; j < LANES; j++) begin
-      side_sel_bank_r[j] <= bank_of(member_of(i_col_rd_addr.quad, j));
-      side_clear_r[j]    <= clear_r[i_col_rd_addr.buf_id][member_of(i_col_rd_addr.quad, j)];
+    for (int j = 0; j < MEMBERS; j++) begin
+      side_sel_bank_r[j] <= bank_of(member_of(i_col_rd_addr.quad, i_col_rd_square, j));
+      side_clear_r[j] <= clear_r[i_col_rd_addr.buf_id][member_of(
+          i_col_rd_addr.quad, i_col_rd_square, j
+      )];
     end
   end
 
@@ -300,7 +320,7 @@ module hy_blend
 
   always_ff @(posedge i_clk) begin
     if (side_rd_pend_r) begin
-      for (int j = 0; j < LANES; j++) begin
+      for (int j = 0; j < MEMBERS; j++) begin
         o_col_rd_data[j] <= fill_clear(rd_data[side_sel_buf_r][side_sel_bank_r[j]], side_clear_r[j],
                                        i_desc.clear_color);
       end
@@ -396,9 +416,10 @@ module hy_blend
     wr_users = '0;
     for (int b = 0; b < TILE_BUFS; b++) begin
       for (int k = 0; k < BANKS; k++) begin
-        for (int j = 0; j < LANES; j++) begin
-          rd_users[b][k] += 3'(side_rd_fire && i_col_rd_addr.buf_id == BUF_W'(b) &&
-                               bank_of(member_of(i_col_rd_addr.quad, j)) == 2'(k));
+        for (int j = 0; j < MEMBERS; j++) begin
+          rd_users[b][k] +=
+              3'(side_rd_fire && member_used(i_col_rd_square, j) && i_col_rd_addr.buf_id ==
+                 BUF_W'(b) && bank_of(member_of(i_col_rd_addr.quad, i_col_rd_square, j)) == 2'(k));
         end
         wr_users[b][k] = 3'(side_wr_fire && i_col_wr_addr.buf_id == BUF_W'(b) &&
                             bank_of(i_col_wr_addr.quad) == 2'(k));
@@ -448,6 +469,8 @@ module hy_blend
       (i_col_rd_valid && !o_col_rd_ready) |=> i_col_rd_valid
                                             && (i_col_rd_addr == $past(
         i_col_rd_addr
+    )) && (i_col_rd_square == $past(
+        i_col_rd_square
     ));
   endproperty
   assert property (p_rd_hold);
@@ -455,8 +478,7 @@ module hy_blend
   // A side read refused once is taken in the next clock
   // The forced clock always grants the held side read
   property p_rd_wait_bound;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      (i_col_rd_valid && force_side_r) |-> o_col_rd_ready;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_col_rd_valid && force_side_r) |-> o_col_rd_ready;
   endproperty
   assert property (p_rd_wait_bound);
 
@@ -467,12 +489,17 @@ module hy_blend
   endproperty
   assert property (p_rd_wait_max);
 
-  // A group starts at a quad x that is a multiple of LANES
-  property p_rd_group_aligned;
+  // A square starts at even quad x and y, a row access at a multiple of LANES
+  logic [QUAD_W-1:0] rd_align_mask;
+
+  assign rd_align_mask = i_col_rd_square ? QUAD_W'(1) : QUAD_W'(LANES - 1);
+
+  property p_rd_aligned;
     @(posedge i_clk) disable iff (!i_rst_n)
-      i_col_rd_valid |-> (int'(i_col_rd_addr.quad[QUAD_W-1:0]) % LANES) == 0;
+      i_col_rd_valid |-> (i_col_rd_addr.quad[QUAD_W-1:0] & rd_align_mask) == '0
+                         && !(i_col_rd_square && i_col_rd_addr.quad[QUAD_W]);
   endproperty
-  assert property (p_rd_group_aligned);
+  assert property (p_rd_aligned);
 
   property p_wr_hold;
     @(posedge i_clk) disable iff (!i_rst_n)

@@ -64,6 +64,9 @@ rtl/hy_blend_lane.sv
 rtl/hy_blend.sv
 rtl/hy_resolve_writeback_tile_base.sv
 rtl/hy_resolve_writeback_pack.sv
+rtl/hy_resolve_writeback_fill.sv
+rtl/hy_resolve_writeback_buf.sv
+rtl/hy_resolve_writeback_walk.sv
 rtl/hy_resolve_writeback_reload.sv
 rtl/hy_resolve_writeback_wr.sv
 rtl/hy_resolve_writeback.sv

@@ -422,9 +422,11 @@ package hy_pkg;
 
   typedef logic [QUAD_SAMPLES-1:0][31:0] hy_tm_data_t;
 
-  // Color readout moves LANES horizontally adjacent quads per access,
-  // starting at a quad whose x is a multiple of LANES
-  typedef hy_tm_data_t [LANES-1:0] hy_tm_group_t;
+  // Color readout moves up to four quads per access, each from its own quad
+  // bank. A square access returns the aligned 2x2 quads, member j at
+  // (qx + j[0], qy + j[1]). A row access returns LANES quads, member j at
+  // (qx + j, qy).
+  typedef hy_tm_data_t [3:0] hy_tm_square_t;
 
   typedef struct packed {
     logic [DEPTH_W-1:0] zmin;

@@ -18,20 +18,40 @@ package hy_resolve_writeback_pkg;
   localparam int MAX_BEATS = 16;
   localparam int BEATS_W = 5;
   localparam int BLOCK_QUADS = BLOCK_PX / 2;
-  localparam int ROW_BEATS = (BLOCK_PX * 4) / BEAT_BYTES;
   localparam int QROW_BEATS = (BLOCK_QUADS * QUAD_BYTES) / BEAT_BYTES;
   localparam int FILL_BEATS = (TILE_PX * 4) / BEAT_BYTES;
   localparam int LIMIT_W = TILE_LOG2 + 1;
 
   // ==========================================================================
+  // Writeback buffer
+  // ==========================================================================
+
+  // A square is the aligned 4x4 pixels of one 2x2-quad resolve read. Each
+  // pixel row of a square is one RAM word, and a bank holds the words of one
+  // row phase and one word position within a beat.
+  localparam int SQUARE_PX = 4;
+  localparam int SQUARES_SIDE = TILE_PX / SQUARE_PX;
+  localparam int SQUARE_W = $clog2(SQUARES_SIDE);
+  localparam int SQUARES = SQUARES_SIDE * SQUARES_SIDE;
+  localparam int BEAT_PX = AXI_WORDS;
+  localparam int WB_COLS = BEAT_PX / SQUARE_PX;
+  localparam int WB_COL_W = $clog2(WB_COLS);
+  localparam int WB_DEPTH = SQUARES / WB_COLS;
+  localparam int WB_AW = $clog2(WB_DEPTH);
+  localparam int WB_WORD_W = SQUARE_PX * 32;
+  localparam int TILE_ROW_BEATS = TILE_PX / BEAT_PX;
+  localparam int ROW_BEAT_W = $clog2(TILE_ROW_BEATS + 1);
+
+  // ==========================================================================
   // Write segments and bursts
   // ==========================================================================
 
-  typedef enum logic [1:0] {
-    SRC_COLOR      = 2'd0,
-    SRC_DEPTH      = 2'd1,
-    SRC_FILL_COLOR = 2'd2,
-    SRC_FILL_DS    = 2'd3
+  typedef enum logic [2:0] {
+    SRC_COLOR      = 3'd0,
+    SRC_DEPTH      = 3'd1,
+    SRC_FILL_COLOR = 3'd2,
+    SRC_FILL_DS    = 3'd3,
+    SRC_BUFFER     = 3'd4
   } wb_src_e;
 
   // x0 and y locate the first word on the color surface (render target
@@ -55,19 +75,49 @@ package hy_resolve_writeback_pkg;
     logic [AXI_STRBW-1:0] strb;
   } wb_beat_t;
 
-  // One side port read, in request order. A pair walk reads two blocks
-  // side by side, so its pixel rows are twice as long.
+  // Resolved tile handed to the writeback buffer
   typedef struct packed {
-    logic                  resolve;
-    logic                  pair;
-    logic [2:0]            column;
-    logic                  keep_bottom;
-    logic [2*BLOCK_PX-1:0] px_valid;
-  } wb_meta_t;
+    logic [AXI_AW-1:0]  color_addr;
+    hy_tile_t           tile;
+    logic [LIMIT_W-1:0] limit_x;
+    logic [LIMIT_W-1:0] limit_y;
+  } wb_job_t;
+
+  typedef logic [SQUARE_PX-1:0][SQUARE_PX-1:0][31:0] wb_square_t;
+
+  // Full bit of each writeback buffer square, [y][x]
+  typedef logic [SQUARES_SIDE-1:0][SQUARES_SIDE-1:0] wb_full_t;
 
   // ==========================================================================
   // Helpers
   // ==========================================================================
+
+  // Box filter of one pixel's four samples, rounded to nearest
+  function automatic logic [31:0] box(logic wide, logic [3:0][31:0] sample);
+    logic [3:0][11:0] sum;
+    logic [3:0][ 9:0] chan;
+    sum = '0;
+    for (int s = 0; s < 4; s++) begin
+      if (wide) begin
+        sum[0] += 12'(sample[s][9:0]);
+        sum[1] += 12'(sample[s][19:10]);
+        sum[2] += 12'(sample[s][29:20]);
+        sum[3] += 12'(sample[s][31:30]);
+      end else begin
+        sum[0] += 12'(sample[s][7:0]);
+        sum[1] += 12'(sample[s][15:8]);
+        sum[2] += 12'(sample[s][23:16]);
+        sum[3] += 12'(sample[s][31:24]);
+      end
+    end
+    for (int c = 0; c < 4; c++) begin
+      chan[c] = 10'((sum[c] + 12'd2) >> 2);
+    end
+    if (wide) begin
+      return {chan[3][1:0], chan[2], chan[1], chan[0]};
+    end
+    return {chan[3][7:0], chan[2][7:0], chan[1][7:0], chan[0][7:0]};
+  endfunction
 
   // Beats left before the next 4 KiB boundary, for a beat-aligned address
   /* verilator lint_off UNUSEDSIGNAL */

@@ -27,6 +27,9 @@ module hy_resolve_writeback_wr
     input  logic     i_depth_valid,
     output logic     o_depth_ready,
     input  wb_beat_t i_depth,
+    input  logic     i_buffer_valid,
+    output logic     o_buffer_ready,
+    input  wb_beat_t i_buffer,
 
     output logic      o_aw_valid,
     input  logic      i_aw_ready,
@@ -189,6 +192,10 @@ module hy_resolve_writeback_wr
         src_valid = i_depth_valid;
         src_beat  = i_depth;
       end
+      SRC_BUFFER: begin
+        src_valid = i_buffer_valid;
+        src_beat  = i_buffer;
+      end
       SRC_FILL_COLOR: begin
         src_valid = 1'b1;
         src_beat.data = {AXI_WORDS{i_desc.clear_color}};
@@ -196,24 +203,27 @@ module hy_resolve_writeback_wr
           src_beat.strb[4*w+:4] = (beat_x0 + RT_DIM_W'(w) < i_desc.width) ? 4'hF : 4'h0;
         end
       end
-      default: begin
+      SRC_FILL_DS: begin
         src_valid     = 1'b1;
         src_beat.data = {AXI_WORDS{i_desc.clear_stencil, i_desc.clear_depth}};
         src_beat.strb = '1;
       end
+      default: begin
+      end
     endcase
   end
 
-  assign o_w_valid     = pend_valid && !pend.marker && src_valid;
-  assign o_w.data      = src_beat.data;
-  assign o_w.strb      = src_beat.strb;
-  assign w_last        = (beat_r == pend.beats - 1'b1);
-  assign o_w.last      = w_last;
-  assign w_fire        = o_w_valid && i_w_ready;
-  assign o_color_ready = w_fire && pend.src == SRC_COLOR;
-  assign o_depth_ready = w_fire && pend.src == SRC_DEPTH;
-  assign o_tile_done   = pend_valid && pend.marker;
-  assign pend_pop      = o_tile_done || (w_fire && w_last);
+  assign o_w_valid      = pend_valid && !pend.marker && src_valid;
+  assign o_w.data       = src_beat.data;
+  assign o_w.strb       = src_beat.strb;
+  assign w_last         = (beat_r == pend.beats - 1'b1);
+  assign o_w.last       = w_last;
+  assign w_fire         = o_w_valid && i_w_ready;
+  assign o_color_ready  = w_fire && pend.src == SRC_COLOR;
+  assign o_depth_ready  = w_fire && pend.src == SRC_DEPTH;
+  assign o_buffer_ready = w_fire && pend.src == SRC_BUFFER;
+  assign o_tile_done    = pend_valid && pend.marker;
+  assign pend_pop       = o_tile_done || (w_fire && w_last);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -503,11 +503,12 @@ module hy_tbr_top
   // Blend, resolve and writeback
   // ==========================================================================
 
-  logic        col_rd_valid;
-  logic        col_rd_ready;
-  hy_tm_addr_t col_rd_addr;
-  logic         col_rd_data_valid;
-  hy_tm_group_t col_rd_data;
+  logic          col_rd_valid;
+  logic          col_rd_ready;
+  hy_tm_addr_t   col_rd_addr;
+  logic          col_rd_square;
+  logic          col_rd_data_valid;
+  hy_tm_square_t col_rd_data;
   logic        col_wr_valid;
   logic        col_wr_ready;
   hy_tm_addr_t col_wr_addr;
@@ -528,6 +529,7 @@ module hy_tbr_top
     .i_col_rd_valid      (col_rd_valid),
     .o_col_rd_ready      (col_rd_ready),
     .i_col_rd_addr       (col_rd_addr),
+    .i_col_rd_square     (col_rd_square),
     .o_col_rd_data_valid (col_rd_data_valid),
     .o_col_rd_data       (col_rd_data),
     .i_col_wr_valid      (col_wr_valid),
@@ -556,6 +558,7 @@ module hy_tbr_top
     .o_col_rd_valid      (col_rd_valid),
     .i_col_rd_ready      (col_rd_ready),
     .o_col_rd_addr       (col_rd_addr),
+    .o_col_rd_square     (col_rd_square),
     .i_col_rd_data_valid (col_rd_data_valid),
     .i_col_rd_data       (col_rd_data),
     .o_col_wr_valid      (col_wr_valid),
