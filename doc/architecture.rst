@@ -149,10 +149,18 @@ the small one). Each pixel row of a square is one 128-bit word, and the banks
 are split by the row's two low bits and, in the large build, by the word's
 place in the 256-bit beat, so a square is one write to four banks and a beat
 is one read. Every square has a fixed slot with a full bit. The resolve writes
-a square only into an empty slot. The writer sends one burst per tile row once
-every square of the row's four-row band is full, and empties the band after
-its last row. The next tile's resolve therefore starts while the writer still
-drains the previous tile, and waits only for the slots it needs.
+a square only into an empty slot, and takes blocks whose slots are empty
+first. The writer drains four-row bands, one burst per pixel row. A band
+whose remaining squares are all full goes first, as whole tile rows. When no
+band is whole, the first run of full beat columns of the lowest band goes,
+so that little of a tile is left to drain when its last block resolves. A
+drained run's slots are emptied after its last row. The next tile's resolve
+therefore starts while the writer still drains the previous tile, and waits
+only for the slots it needs.
+
+The resolve shares the quad banks with the blend pipeline, which wins a bank
+when both want it. Each of the four quads of a square is granted on its own,
+so a square is read in one or two clocks while the pipeline keeps running.
 
 A tile buffer is released when every reader of it has finished: the resolve,
 and the depth-stencil store or the spill when there is one. Spills, reloads

@@ -245,9 +245,12 @@ specified here and not yet written, so they stand in the known-issues list.
        writeback buffer.
      - Medium
      - Color is written in bursts of one whole tile row, clipped to the
-       render target. The end of a pass waits for the writeback buffer to be
-       empty and for every write response, and an assertion checks that the
-       unit reports idle only with the buffer empty.
+       render target, wherever the writeback buffer holds the row's band.
+       Shorter runs leave only when no band is whole, that is while the
+       writer would otherwise idle.
+       The end of a pass waits for the writeback buffer to be empty and for
+       every write response, and an assertion checks that the unit reports
+       idle only with the buffer empty.
      - review_dr25 (not yet written): the throughput workload with a write
        response latency of 200 clocks, reported beside the main figure, and
        a partial pass that ends while the write channel is stalled

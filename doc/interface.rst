@@ -561,13 +561,14 @@ At the end of the final pass every pixel inside the render target is written
 to the color surface as the box filter of its four samples, per channel
 ``(c0 + c1 + c2 + c3 + 2) >> 2`` at the channel's width.
 
-The color of a resolved tile is written one tile row per burst. A row burst
-starts at the tile's left edge and holds ``ceil(Wt/P)`` beats, where ``Wt``
-is the width of the tile inside the render target and ``P`` the pixels per
-beat (8 in the large build, 4 in the small one). WSTRB is low for pixels
-outside the render target. A clear-only tile is written one whole tile row
-per burst, with WSTRB low outside the render target. Rows of a tile below the
-render target are not written.
+The color of a resolved tile is written in bursts that each cover whole bus
+beats (8 pixels in the large build, 4 in the small one) of one pixel row of
+the tile. A row usually leaves as one burst, clipped to the last beat that
+holds a pixel inside the render target, and may leave as several shorter
+bursts. Every pixel of the tile inside the render target is written exactly
+once, and WSTRB is low for pixels outside it. A clear-only tile is written
+one whole tile row per burst, with WSTRB low outside the render target. Rows
+of a tile below the render target are not written.
 
 Frames and passes
 =================

@@ -27,16 +27,17 @@ module hy_blend
     output logic [LANES-1:0]            o_retire_valid,
     output logic [LANES-1:0][TAG_W-1:0] o_retire_tag,
 
-    input  logic          i_col_rd_valid,
-    output logic          o_col_rd_ready,
-    input  hy_tm_addr_t   i_col_rd_addr,
-    input  logic          i_col_rd_square,
-    output logic          o_col_rd_data_valid,
-    output hy_tm_square_t o_col_rd_data,
-    input  logic          i_col_wr_valid,
-    output logic          o_col_wr_ready,
-    input  hy_tm_addr_t   i_col_wr_addr,
-    input  hy_tm_data_t   i_col_wr_data
+    input  logic                i_col_rd_valid,
+    input  hy_tm_addr_t         i_col_rd_addr,
+    input  logic                i_col_rd_square,
+    input  logic          [3:0] i_col_rd_members,
+    output logic          [3:0] o_col_rd_grant,
+    output logic          [3:0] o_col_rd_data_valid,
+    output hy_tm_square_t       o_col_rd_data,
+    input  logic                i_col_wr_valid,
+    output logic                o_col_wr_ready,
+    input  hy_tm_addr_t         i_col_wr_addr,
+    input  hy_tm_data_t         i_col_wr_data
 );
 
   localparam int BANKS = 4;
@@ -71,20 +72,18 @@ module hy_blend
     return {qy, qx + QUAD_W'(j)};
   endfunction
 
-  function automatic logic member_used(logic square, int j);
-    return square || (j < LANES);
-  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
   // Arbitration
   // ==========================================================================
 
-  // A side read wins its banks against the pipeline entry only after it has
-  // been refused SIDE_WAIT_MAX clocks in a row, then the pipeline is held for
-  // one clock. Holding the pipeline on every refusal slowed the drain of the
-  // tile ahead, so the wait is bounded instead of minimal. The blend ready
-  // stays a plain register.
+  // Each member of a side read is granted on its own when the pipeline entry
+  // does not read its bank, so a square read progresses by at least two
+  // members per clock. A side read refused on every member SIDE_WAIT_MAX
+  // clocks in a row holds the pipeline for one clock. Holding the pipeline on
+  // every refusal slowed the drain of the tile ahead, so the wait is bounded
+  // instead of minimal. The blend ready stays a plain register.
   localparam int SIDE_WAIT_MAX = 8;
   localparam int SIDE_WAIT_W = $clog2(SIDE_WAIT_MAX + 1);
 
@@ -92,9 +91,9 @@ module hy_blend
   logic        [SIDE_WAIT_W-1:0]                 side_wait_r;
   logic                                          blend_fire;
   logic        [      LANES-1:0]                 lane_fire;
-  logic        [            3:0]                 side_rd_banks;
-  logic                                          side_rd_conflict;
-  logic                                          side_rd_fire;
+  logic        [    MEMBERS-1:0][           1:0] side_rd_bank;
+  logic        [    MEMBERS-1:0]                 side_rd_conflict;
+  logic        [    MEMBERS-1:0]                 side_rd_fire;
   logic                                          side_wr_conflict;
   logic                                          side_wr_fire;
 
@@ -109,22 +108,21 @@ module hy_blend
   assign lane_fire     = blend_fire ? i_blend_valid : '0;
 
   always_comb begin
-    side_rd_banks = '0;
     for (int j = 0; j < MEMBERS; j++) begin
-      if (member_used(i_col_rd_square, j)) begin
-        side_rd_banks[bank_of(member_of(i_col_rd_addr.quad, i_col_rd_square, j))] = 1'b1;
-      end
+      side_rd_bank[j] = bank_of(member_of(i_col_rd_addr.quad, i_col_rd_square, j));
     end
   end
 
   always_comb begin
-    side_rd_conflict = 1'b0;
+    side_rd_conflict = '0;
     side_wr_conflict = 1'b0;
     for (int l = 0; l < LANES; l++) begin
-      if (lane_fire[l] && i_blend[l].buf_id == i_col_rd_addr.buf_id && side_rd_banks[quad_bank(
-              i_blend[l].qx, i_blend[l].qy
-          )]) begin
-        side_rd_conflict = 1'b1;
+      for (int j = 0; j < MEMBERS; j++) begin
+        if (lane_fire[l] && i_blend[l].buf_id == i_col_rd_addr.buf_id && quad_bank(
+                i_blend[l].qx, i_blend[l].qy
+            ) == side_rd_bank[j]) begin
+          side_rd_conflict[j] = 1'b1;
+        end
       end
       if (lane_wr_valid[l] && lane_wr_buf[l] == i_col_wr_addr.buf_id && bank_of(
               lane_wr_quad[l]
@@ -136,16 +134,16 @@ module hy_blend
     end
   end
 
-  assign o_col_rd_ready = !side_rd_conflict;
+  assign side_rd_fire   = i_col_rd_valid ? (i_col_rd_members & ~side_rd_conflict) : '0;
+  assign o_col_rd_grant = side_rd_fire;
   assign o_col_wr_ready = !side_wr_conflict;
-  assign side_rd_fire   = i_col_rd_valid && o_col_rd_ready;
   assign side_wr_fire   = i_col_wr_valid && o_col_wr_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       force_side_r <= 1'b0;
       side_wait_r  <= '0;
-    end else if (i_col_rd_valid && !o_col_rd_ready) begin
+    end else if (i_col_rd_valid && side_rd_fire == '0) begin
       force_side_r <= (side_wait_r == SIDE_WAIT_W'(SIDE_WAIT_MAX - 1));
       side_wait_r  <= (side_wait_r == SIDE_WAIT_W'(SIDE_WAIT_MAX - 1)) ? '0 : side_wait_r + 1'b1;
     end else begin
@@ -203,11 +201,8 @@ module hy_blend
 
         // Reads
         for (int j = 0; j < MEMBERS; j++) begin
-          if (side_rd_fire && member_used(
-                  i_col_rd_square, j
-              ) && i_col_rd_addr.buf_id == BUF_W'(b) && bank_of(
-                  member_of(i_col_rd_addr.quad, i_col_rd_square, j)
-              ) == 2'(k)) begin
+          if (side_rd_fire[j] && i_col_rd_addr.buf_id == BUF_W'(b) && side_rd_bank[j] == 2'(k))
+          begin
             rd_en[b][k]  = 1'b1;
             rd_row[b][k] = row_of(member_of(i_col_rd_addr.quad, i_col_rd_square, j));
           end
@@ -281,7 +276,7 @@ module hy_blend
   logic        [  LANES-1:0][PIXELS-1:0] lane_clear_r;
   hy_tm_data_t [  LANES-1:0]             lane_dst;
 
-  logic                                  side_rd_pend_r;
+  logic        [MEMBERS-1:0]             side_rd_pend_r;
   logic        [  BUF_W-1:0]             side_sel_buf_r;
   logic        [MEMBERS-1:0][       1:0] side_sel_bank_r;
   logic        [MEMBERS-1:0][PIXELS-1:0] side_clear_r;
@@ -310,8 +305,8 @@ module hy_blend
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      side_rd_pend_r      <= 1'b0;
-      o_col_rd_data_valid <= 1'b0;
+      side_rd_pend_r      <= '0;
+      o_col_rd_data_valid <= '0;
     end else begin
       side_rd_pend_r      <= side_rd_fire;
       o_col_rd_data_valid <= side_rd_pend_r;
@@ -319,8 +314,8 @@ module hy_blend
   end
 
   always_ff @(posedge i_clk) begin
-    if (side_rd_pend_r) begin
-      for (int j = 0; j < MEMBERS; j++) begin
+    for (int j = 0; j < MEMBERS; j++) begin
+      if (side_rd_pend_r[j]) begin
         o_col_rd_data[j] <= fill_clear(rd_data[side_sel_buf_r][side_sel_bank_r[j]], side_clear_r[j],
                                        i_desc.clear_color);
       end
@@ -417,9 +412,8 @@ module hy_blend
     for (int b = 0; b < TILE_BUFS; b++) begin
       for (int k = 0; k < BANKS; k++) begin
         for (int j = 0; j < MEMBERS; j++) begin
-          rd_users[b][k] +=
-              3'(side_rd_fire && member_used(i_col_rd_square, j) && i_col_rd_addr.buf_id ==
-                 BUF_W'(b) && bank_of(member_of(i_col_rd_addr.quad, i_col_rd_square, j)) == 2'(k));
+          rd_users[b][k] += 3'(side_rd_fire[j] && i_col_rd_addr.buf_id == BUF_W'(b)
+                               && side_rd_bank[j] == 2'(k));
         end
         wr_users[b][k] = 3'(side_wr_fire && i_col_wr_addr.buf_id == BUF_W'(b) &&
                             bank_of(i_col_wr_addr.quad) == 2'(k));
@@ -464,28 +458,36 @@ module hy_blend
   endproperty
   assert property (p_blend_hold);
 
+  // A side read keeps its address and drops only its granted members
   property p_rd_hold;
     @(posedge i_clk) disable iff (!i_rst_n)
-      (i_col_rd_valid && !o_col_rd_ready) |=> i_col_rd_valid
-                                            && (i_col_rd_addr == $past(
+      (i_col_rd_valid && (i_col_rd_members & ~o_col_rd_grant) != '0)
+      |=> i_col_rd_valid && (i_col_rd_addr == $past(
         i_col_rd_addr
     )) && (i_col_rd_square == $past(
         i_col_rd_square
+    )) && (i_col_rd_members == $past(
+        i_col_rd_members & ~o_col_rd_grant
     ));
   endproperty
   assert property (p_rd_hold);
 
-  // A side read refused once is taken in the next clock
-  // The forced clock always grants the held side read
+  property p_rd_members;
+    @(posedge i_clk) disable iff (!i_rst_n) i_col_rd_valid |-> i_col_rd_members != '0;
+  endproperty
+  assert property (p_rd_members);
+
+  // The forced clock grants every member of the held side read
   property p_rd_wait_bound;
-    @(posedge i_clk) disable iff (!i_rst_n) (i_col_rd_valid && force_side_r) |-> o_col_rd_ready;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (i_col_rd_valid && force_side_r) |-> o_col_rd_grant == i_col_rd_members;
   endproperty
   assert property (p_rd_wait_bound);
 
-  // A held side read is granted within SIDE_WAIT_MAX + 1 clocks
+  // A held side read gets a member within SIDE_WAIT_MAX + 1 clocks
   property p_rd_wait_max;
     @(posedge i_clk) disable iff (!i_rst_n)
-      not ((i_col_rd_valid && !o_col_rd_ready) [* SIDE_WAIT_MAX + 1]);
+      not ((i_col_rd_valid && o_col_rd_grant == '0) [* SIDE_WAIT_MAX + 1]);
   endproperty
   assert property (p_rd_wait_max);
 

@@ -3,9 +3,9 @@
 // ============================================================================
 
 // Every square of the tile has a fixed slot and a full bit. The resolve
-// writes a square only into an empty slot, and the drain empties a band of
-// four pixel rows once it has read the band's last row, so the resolve of
-// the next tile may start while this one drains.
+// writes a square only into an empty slot, and the drain empties the squares
+// of a run once it has read the run's last row, so the resolve of the next
+// tile may start while this one drains.
 module hy_resolve_writeback_buf
   import hy_pkg::*;
   import hy_resolve_writeback_pkg::*;
@@ -38,7 +38,7 @@ module hy_resolve_writeback_buf
     output logic o_empty
 );
 
-  localparam int BEAT_FIFO = 4;
+  localparam int BEAT_FIFO = 8;
   localparam int BEAT_CNT_W = $clog2(BEAT_FIFO + 1);
   localparam int BAND_W = TILE_LOG2 - 2;
   localparam int COL_W = $clog2(TILE_ROW_BEATS);
@@ -89,29 +89,61 @@ module hy_resolve_writeback_buf
   // Drain sequencing
   // ==========================================================================
 
-  wb_full_t                    full_r;
-  logic                        job_valid;
-  logic                        job_pop;
-  wb_job_t                     job;
-  logic                        active_r;
-  logic     [     TILE_LOG2:0] row_r;
-  logic     [  ROW_BEAT_W-1:0] beat_r;
-  logic                        seg_sent_r;
-  logic     [      AXI_AW-1:0] row_addr_r;
-  logic     [      BAND_W-1:0] band;
-  logic     [SQUARES_SIDE-1:0] cols_in;
-  logic                        band_ready;
-  logic     [  ROW_BEAT_W-1:0] row_beats;
-  logic                        rows_left;
-  logic                        seg_fire;
-  logic                        row_seg;
-  logic                        mark;
-  logic                        read;
-  logic                        read_last;
-  logic                        band_end;
-  logic     [  BEAT_CNT_W-1:0] beat_count;
-  logic                        read_pend_r;
-  logic     [             1:0] released_r;
+  // The writer drains a band of four pixel rows at a time, one burst per
+  // row. A band whose remaining squares are all full goes first, as whole
+  // rows. Otherwise the first run of full beat columns of the lowest band
+  // with one goes, so that little of a tile is left when its last block
+  // resolves and the next tile needs the slots.
+  localparam int GROUPS = TILE_ROW_BEATS;
+  localparam int GROUP_W = $clog2(GROUPS);
+  localparam int FILL_W = $clog2(SQUARES_SIDE + 1);
+
+  typedef logic [SQUARES_SIDE-1:0] band_mask_t;
+  typedef logic [GROUPS-1:0] group_mask_t;
+
+  wb_full_t                                   full_r;
+  logic                                       job_valid;
+  logic                                       job_pop;
+  wb_job_t                                    job;
+  logic                                       active_r;
+  logic        [      FILL_W-1:0]             fill_r;
+  logic                                       filled;
+  logic        [      AXI_AW-1:0]             fill_addr_r;
+  logic        [SQUARES_SIDE-1:0][AXI_AW-1:0] band_addr_r;
+  band_mask_t  [SQUARES_SIDE-1:0]             drained_r;
+  band_mask_t  [SQUARES_SIDE-1:0]             need;
+  group_mask_t [SQUARES_SIDE-1:0]             group_need;
+  group_mask_t [SQUARES_SIDE-1:0]             group_ready;
+  group_mask_t [SQUARES_SIDE-1:0]             run;
+  band_mask_t  [SQUARES_SIDE-1:0]             run_squares;
+  logic        [SQUARES_SIDE-1:0]             band_whole;
+  logic        [SQUARES_SIDE-1:0]             band_any;
+  logic        [SQUARES_SIDE-1:0]             bands_in;
+  logic                                       band_active_r;
+  logic        [      BAND_W-1:0]             band_r;
+  logic        [             1:0]             sub_r;
+  logic        [     GROUP_W-1:0]             first_r;
+  logic        [  ROW_BEAT_W-1:0]             run_beats_r;
+  band_mask_t                                 run_squares_r;
+  logic        [      BAND_W-1:0]             next_band;
+  logic        [     GROUP_W-1:0]             next_first;
+  logic        [  ROW_BEAT_W-1:0]             next_beats;
+  logic                                       band_start;
+  logic        [   TILE_LOG2-1:0]             row;
+  logic        [  ROW_BEAT_W-1:0]             beat_r;
+  logic        [  ROW_BEAT_W-1:0]             column;
+  logic                                       seg_sent_r;
+  logic        [      AXI_AW-1:0]             row_addr_r;
+  logic        [SQUARES_SIDE-1:0]             cols_in;
+  logic                                       seg_fire;
+  logic                                       row_seg;
+  logic                                       mark;
+  logic                                       read;
+  logic                                       read_last;
+  logic                                       band_end;
+  logic        [  BEAT_CNT_W-1:0]             beat_count;
+  logic                                       read_pend_r;
+  logic        [             1:0]             released_r;
 
   hy_fifo #(
       .WIDTH($bits(wb_job_t)),
@@ -130,25 +162,93 @@ module hy_resolve_writeback_buf
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign band = row_r[TILE_LOG2-1:2];
+  assign filled = active_r && (fill_r == FILL_W'(SQUARES_SIDE));
+  assign row    = {band_r, sub_r};
+  assign column = ROW_BEAT_W'(first_r) + beat_r;
 
   always_comb begin
     for (int c = 0; c < SQUARES_SIDE; c++) begin
-      cols_in[c] = (LIMIT_W'(c * SQUARE_PX) < job.limit_x);
+      cols_in[c]  = (LIMIT_W'(c * SQUARE_PX) < job.limit_x);
+      bands_in[c] = (LIMIT_W'(c * SQUARE_PX) < job.limit_y);
     end
   end
 
-  assign band_ready = ((full_r[band] | ~cols_in) == '1);
-  assign row_beats = ROW_BEAT_W'((job.limit_x + LIMIT_W'(BEAT_PX - 1)) >> BEAT_PX_W);
-  assign rows_left = active_r && (LIMIT_W'(row_r) < job.limit_y);
+  // Squares still to drain and the beat columns ready to go. The band being
+  // drained is not offered again until its run is done.
+  always_comb begin
+    for (int b = 0; b < SQUARES_SIDE; b++) begin
+      need[b] = (bands_in[b] ? cols_in : '0) & ~drained_r[b];
+      for (int g = 0; g < GROUPS; g++) begin
+        logic [WB_COLS-1:0] group;
+        logic [WB_COLS-1:0] group_full;
+        group = need[b][g*WB_COLS+:WB_COLS];
+        group_full = full_r[b][g*WB_COLS+:WB_COLS];
+        group_need[b][g] = (group != '0);
+        group_ready[b][g] = filled && !(band_active_r && band_r == BAND_W'(b))
+                            && (group != '0) && ((group & ~group_full) == '0);
+      end
+    end
+  end
 
-  // A row's segment leaves once its band is whole, and its beats follow
-  assign row_seg = rows_left && !seg_sent_r && band_ready;
-  assign mark = active_r && !rows_left && (released_r != '0);
-  assign read     = rows_left && (seg_sent_r || (row_seg && i_seg_ready))
+  // First run of ready beat columns in each band
+  always_comb begin
+    for (int b = 0; b < SQUARES_SIDE; b++) begin
+      logic started;
+      logic stopped;
+      started = 1'b0;
+      stopped = 1'b0;
+      run[b]  = '0;
+      for (int g = 0; g < GROUPS; g++) begin
+        if (group_ready[b][g] && !stopped) begin
+          run[b][g] = 1'b1;
+          started   = 1'b1;
+        end else if (started) begin
+          stopped = 1'b1;
+        end
+      end
+      for (int c = 0; c < SQUARES_SIDE; c++) begin
+        run_squares[b][c] = run[b][c/WB_COLS] && need[b][c];
+      end
+      band_any[b]   = (run[b] != '0);
+      band_whole[b] = band_any[b] && ((group_need[b] & ~run[b]) == '0);
+    end
+  end
+
+  always_comb begin
+    next_band = '0;
+    for (int b = SQUARES_SIDE - 1; b >= 0; b--) begin
+      if (band_any[b]) begin
+        next_band = BAND_W'(b);
+      end
+    end
+    for (int b = SQUARES_SIDE - 1; b >= 0; b--) begin
+      if (band_whole[b]) begin
+        next_band = BAND_W'(b);
+      end
+    end
+  end
+
+  always_comb begin
+    next_first = '0;
+    next_beats = '0;
+    for (int g = GROUPS - 1; g >= 0; g--) begin
+      if (run[next_band][g]) begin
+        next_first = GROUP_W'(g);
+      end
+    end
+    for (int g = 0; g < GROUPS; g++) begin
+      next_beats += ROW_BEAT_W'(run[next_band][g]);
+    end
+  end
+
+  // A row's segment leaves first, and its beats follow
+  assign row_seg = band_active_r && !seg_sent_r;
+  assign read     = band_active_r && (seg_sent_r || (row_seg && i_seg_ready))
                     && (beat_count + BEAT_CNT_W'(read_pend_r) < BEAT_CNT_W'(BEAT_FIFO));
-  assign read_last = read && (beat_r == row_beats - 1'b1);
-  assign band_end = (row_r[1:0] == 2'd3) || (LIMIT_W'(row_r) + 1'b1 == job.limit_y);
+  assign read_last = read && (beat_r == run_beats_r - 1'b1);
+  assign band_end = (sub_r == 2'd3) || (LIMIT_W'(row) + 1'b1 == job.limit_y);
+  assign band_start = (band_any != '0) && (!band_active_r || (read_last && band_end));
+  assign mark = filled && !band_active_r && (need == '0) && (released_r != '0);
   assign job_pop = mark && i_seg_ready;
 
   always_comb begin
@@ -157,12 +257,12 @@ module hy_resolve_writeback_buf
     if (mark) begin
       o_seg.burst.marker = 1'b1;
     end else begin
-      o_seg.addr           = row_addr_r;
-      o_seg.burst.src      = SRC_BUFFER;
+      o_seg.addr = row_addr_r + (AXI_AW'(first_r) << AXI_SIZE);
+      o_seg.burst.src = SRC_BUFFER;
       o_seg.burst.to_color = 1'b1;
-      o_seg.burst.beats    = BEATS_W'(row_beats);
-      o_seg.burst.x0       = RT_DIM_W'({job.tile.x, TILE_LOG2'(0)});
-      o_seg.burst.y        = RT_DIM_W'({job.tile.y, TILE_LOG2'(0)}) + RT_DIM_W'(row_r);
+      o_seg.burst.beats = BEATS_W'(run_beats_r);
+      o_seg.burst.x0 = RT_DIM_W'({job.tile.x, TILE_LOG2'(0)}) + RT_DIM_W'({first_r, BEAT_PX_W'(0)});
+      o_seg.burst.y = RT_DIM_W'({job.tile.y, TILE_LOG2'(0)}) + RT_DIM_W'(row);
     end
   end
 
@@ -170,34 +270,63 @@ module hy_resolve_writeback_buf
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      active_r   <= 1'b0;
-      row_r      <= '0;
-      beat_r     <= '0;
-      seg_sent_r <= 1'b0;
-      released_r <= '0;
+      active_r      <= 1'b0;
+      fill_r        <= '0;
+      drained_r     <= '0;
+      band_active_r <= 1'b0;
+      sub_r         <= '0;
+      beat_r        <= '0;
+      seg_sent_r    <= 1'b0;
+      released_r    <= '0;
     end else begin
       released_r <= released_r + 2'(i_tile_read_done) - 2'(job_pop);
+
+      // Band base addresses, one per clock after the job starts
       if (!active_r) begin
-        active_r   <= job_valid;
-        row_r      <= '0;
-        beat_r     <= '0;
-        seg_sent_r <= 1'b0;
+        active_r  <= job_valid;
+        fill_r    <= '0;
+        drained_r <= '0;
       end else if (job_pop) begin
         active_r <= 1'b0;
+      end else if (!filled) begin
+        fill_r <= fill_r + 1'b1;
+      end
+
+      // Rows of the current run
+      if (band_start) begin
+        band_active_r <= 1'b1;
+        sub_r         <= '0;
+        beat_r        <= '0;
+        seg_sent_r    <= 1'b0;
+      end else if (read_last && band_end) begin
+        band_active_r <= 1'b0;
       end else if (read_last) begin
-        row_r      <= row_r + 1'b1;
+        sub_r      <= sub_r + 1'b1;
         beat_r     <= '0;
         seg_sent_r <= 1'b0;
       end else begin
         beat_r     <= beat_r + ROW_BEAT_W'(read);
         seg_sent_r <= seg_sent_r || (row_seg && seg_fire);
       end
+      if (active_r && read_last && band_end) begin
+        drained_r[band_r] <= drained_r[band_r] | run_squares_r;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!active_r) begin
-      row_addr_r <= job.color_addr;
+      fill_addr_r <= job.color_addr;
+    end else if (!filled) begin
+      band_addr_r[fill_r[BAND_W-1:0]] <= fill_addr_r;
+      fill_addr_r <= fill_addr_r + (AXI_AW'(i_stride) << 2);
+    end
+    if (band_start) begin
+      band_r        <= next_band;
+      row_addr_r    <= band_addr_r[next_band];
+      run_squares_r <= run_squares[next_band];
+      first_r       <= next_first;
+      run_beats_r   <= next_beats;
     end else if (read_last) begin
       row_addr_r <= row_addr_r + AXI_AW'(i_stride);
     end
@@ -212,7 +341,7 @@ module hy_resolve_writeback_buf
       full_r <= '0;
     end else begin
       if (read_last && band_end) begin
-        full_r[band] <= full_r[band] & ~cols_in;
+        full_r[band_r] <= full_r[band_r] & ~run_squares_r;
       end
       if (write_r) begin
         full_r[write_y_r][write_x_r] <= 1'b1;
@@ -238,13 +367,13 @@ module hy_resolve_writeback_buf
 
   assign col_mask = SQUARE_W'(WB_COLS - 1);
   assign wr_addr  = WB_AW'({write_y_r, write_x_r} >> WB_COL_W);
-  assign rd_addr  = {band, COL_W'(beat_r)};
+  assign rd_addr  = {band_r, COL_W'(column)};
 
   always_comb begin
     for (int py = 0; py < SQUARE_PX; py++) begin
       for (int c = 0; c < WB_COLS; c++) begin
         bank_wr[py][c] = write_r && ((write_x_r & col_mask) == SQUARE_W'(c));
-        bank_rd[py][c] = read && (row_r[1:0] == 2'(py));
+        bank_rd[py][c] = read && (sub_r == 2'(py));
       end
     end
   end
@@ -276,7 +405,7 @@ module hy_resolve_writeback_buf
 
   always_comb begin
     for (int w = 0; w < AXI_WORDS; w++) begin
-      strb[4*w+:4] = {4{(LIMIT_W'({beat_r, BEAT_PX_W'(0)}) + LIMIT_W'(w) < job.limit_x)}};
+      strb[4*w+:4] = {4{(LIMIT_W'({column, BEAT_PX_W'(0)}) + LIMIT_W'(w) < job.limit_x)}};
     end
   end
 
@@ -291,7 +420,7 @@ module hy_resolve_writeback_buf
   always_ff @(posedge i_clk) begin
     if (read) begin
       strb_r     <= strb;
-      rd_phase_r <= row_r[1:0];
+      rd_phase_r <= sub_r;
     end
   end
 
@@ -342,11 +471,23 @@ module hy_resolve_writeback_buf
   endproperty
   assert property (p_empty_clean);
 
-  // A band is read only while every in-target square of it is full
+  // A run is read only while every square of it is full, and once
   property p_read_full;
-    @(posedge i_clk) disable iff (!i_rst_n) read |-> band_ready;
+    @(posedge i_clk) disable iff (!i_rst_n) read |-> (run_squares_r & ~full_r[band_r]) == '0;
   endproperty
   assert property (p_read_full);
+
+  property p_run_once;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      band_start |-> (run_squares[next_band] & drained_r[next_band]) == '0
+                     && run_squares[next_band] != '0;
+  endproperty
+  assert property (p_run_once);
+
+  property p_run_inside_row;
+    @(posedge i_clk) disable iff (!i_rst_n) read |-> column < ROW_BEAT_W'(TILE_ROW_BEATS);
+  endproperty
+  assert property (p_run_inside_row);
 
   property p_released_range;
     @(posedge i_clk) disable iff (!i_rst_n) released_r != 2'd3;

@@ -25,17 +25,18 @@ module hy_resolve_writeback_walk
     output logic                        o_buf_free_valid,
     output logic            [BUF_W-1:0] o_buf_free_id,
 
-    output logic          o_col_rd_valid,
-    input  logic          i_col_rd_ready,
-    output hy_tm_addr_t   o_col_rd_addr,
-    output logic          o_col_rd_square,
-    input  logic          i_col_rd_data_valid,
-    input  hy_tm_square_t i_col_rd_data,
-    output logic          o_ds_rd_valid,
-    input  logic          i_ds_rd_ready,
-    output hy_tm_addr_t   o_ds_rd_addr,
-    input  logic          i_ds_rd_data_valid,
-    input  hy_tm_data_t   i_ds_rd_data,
+    output logic                o_col_rd_valid,
+    output hy_tm_addr_t         o_col_rd_addr,
+    output logic                o_col_rd_square,
+    output logic          [3:0] o_col_rd_members,
+    input  logic          [3:0] i_col_rd_grant,
+    input  logic          [3:0] i_col_rd_data_valid,
+    input  hy_tm_square_t       i_col_rd_data,
+    output logic                o_ds_rd_valid,
+    input  logic                i_ds_rd_ready,
+    output hy_tm_addr_t         o_ds_rd_addr,
+    input  logic                i_ds_rd_data_valid,
+    input  hy_tm_data_t         i_ds_rd_data,
 
     output logic                         o_square_valid,
     output logic          [SQUARE_W-1:0] o_square_x,
@@ -65,7 +66,9 @@ module hy_resolve_writeback_walk
 
   localparam int QROW_W = $clog2(BLOCK_QUADS);
   localparam int COL_W = $clog2(BLOCK_QUADS + 1);
-  localparam int META = 4;
+  localparam int META = 8;
+  localparam logic [3:0] SQUARE_MEMBERS = 4'hF;
+  localparam logic [3:0] ROW_MEMBERS = 4'((1 << LANES) - 1);
 
   typedef struct packed {
     logic                square;
@@ -163,6 +166,8 @@ module hy_resolve_writeback_walk
   logic [     BLOCKS-1:0] in_target;
   logic [     BLOCKS-1:0] walk_mask;
   logic [     BLOCKS-1:0] avail;
+  logic [     BLOCKS-1:0] slots_free;
+  logic [     BLOCKS-1:0] avail_free;
   logic [BLOCK_IDX_W-1:0] pick;
   logic [BLOCK_IDX_W-1:0] block_r;
   logic                   block_start;
@@ -186,10 +191,32 @@ module hy_resolve_writeback_walk
   assign walk_mask = (state_r == ST_BLOCK) ? (BLOCKS'(1) << block_r) : '0;
   assign avail     = ~done_r & ~i_blk_busy[buf_r] & ~walk_mask;
 
+  // Blocks whose writeback slots are already empty go first, so the resolve
+  // does not wait behind the previous tile's drain while other blocks could
+  // proceed
+  always_comb begin
+    for (int b = 0; b < BLOCKS; b++) begin
+      logic [BLOCK_IDX_W-1:0] index;
+      index = BLOCK_IDX_W'(b);
+      slots_free[b] = (i_full[{index[BLOCK_IDX_W-1:BLOCK_W], 1'b0}][{index[BLOCK_W-1:0], 1'b0}]
+                       | i_full[{index[BLOCK_IDX_W-1:BLOCK_W], 1'b0}][{index[BLOCK_W-1:0], 1'b1}]
+                       | i_full[{index[BLOCK_IDX_W-1:BLOCK_W], 1'b1}][{index[BLOCK_W-1:0], 1'b0}]
+                       | i_full[{index[BLOCK_IDX_W-1:BLOCK_W], 1'b1}][{index[BLOCK_W-1:0], 1'b1}])
+                      == 1'b0;
+    end
+  end
+
+  assign avail_free = avail & slots_free;
+
   always_comb begin
     pick = '0;
     for (int b = BLOCKS - 1; b >= 0; b--) begin
       if (avail[b]) begin
+        pick = BLOCK_IDX_W'(b);
+      end
+    end
+    for (int b = BLOCKS - 1; b >= 0; b--) begin
+      if (avail_free[b]) begin
         pick = BLOCK_IDX_W'(b);
       end
     end
@@ -199,37 +226,44 @@ module hy_resolve_writeback_walk
   // Walk
   // ==========================================================================
 
-  logic                       phase_color_r;
-  logic                       resolve_mode;
-  logic  [        QROW_W-1:0] qrow_r;
-  logic  [         COL_W-1:0] rd_col_r;
-  logic  [         COL_W-1:0] rd_step;
-  logic                       seg_sent_r;
-  logic  [               1:0] square_r;
-  logic  [       BLOCK_W-1:0] block_x;
-  logic  [       BLOCK_W-1:0] block_y;
-  logic  [      SQUARE_W-1:0] square_x;
-  logic  [      SQUARE_W-1:0] square_y;
-  logic                       square_in;
-  logic                       square_go;
-  logic  [        QUAD_W-1:0] quad_x;
-  logic  [        QUAD_W-1:0] quad_y;
-  logic                       rd_port_free;
-  logic                       col_room;
-  logic                       ds_room;
-  logic                       col_none;
-  logic                       ds_none;
-  logic                       row_load;
-  logic                       seg_fire;
-  logic                       qrow_done;
-  logic                       phase_done;
-  logic                       last_phase;
-  logic                       meta_ready;
-  logic                       meta_valid;
-  logic                       meta_empty;
-  meta_t                      meta_in;
-  meta_t                      meta;
-  logic  [$clog2(META+1)-1:0] meta_count;
+  logic                               phase_color_r;
+  logic                               resolve_mode;
+  logic          [        QROW_W-1:0] qrow_r;
+  logic          [         COL_W-1:0] rd_col_r;
+  logic          [         COL_W-1:0] rd_step;
+  logic                               seg_sent_r;
+  logic          [               1:0] square_r;
+  logic          [       BLOCK_W-1:0] block_x;
+  logic          [       BLOCK_W-1:0] block_y;
+  logic          [      SQUARE_W-1:0] square_x;
+  logic          [      SQUARE_W-1:0] square_y;
+  logic                               square_in;
+  logic                               square_go;
+  logic          [        QUAD_W-1:0] quad_x;
+  logic          [        QUAD_W-1:0] quad_y;
+  logic                               rd_port_free;
+  logic                               col_room;
+  logic                               ds_room;
+  logic                               col_none;
+  logic                               ds_none;
+  logic                               row_load;
+  logic                               seg_fire;
+  logic                               qrow_done;
+  logic                               phase_done;
+  logic                               last_phase;
+  logic                               meta_ready;
+  logic                               col_load;
+  logic                               col_fire;
+  logic                               read_done;
+  logic          [               3:0] members_r;
+  logic          [               3:0] members_used;
+  hy_tm_square_t                      held_r;
+  hy_tm_square_t                      assembled;
+  logic                               meta_valid;
+  logic                               meta_empty;
+  meta_t                              meta_in;
+  meta_t                              meta;
+  logic          [$clog2(META+1)-1:0] meta_count;
 
   assign block_x = block_r[BLOCK_W-1:0];
   assign block_y = block_r[BLOCK_IDX_W-1:BLOCK_W];
@@ -248,7 +282,7 @@ module hy_resolve_writeback_walk
   assign quad_x = {block_x, rd_col_r[QROW_W-1:0]};
   assign quad_y = {block_y, qrow_r};
   assign rd_step = phase_color_r ? COL_W'(LANES) : COL_W'(1);
-  assign rd_port_free = phase_color_r ? (!o_col_rd_valid || i_col_rd_ready)
+  assign rd_port_free = phase_color_r ? (!o_col_rd_valid || col_fire)
                                       : (!o_ds_rd_valid || i_ds_rd_ready);
   assign row_load = (state_r == ST_BLOCK) && !resolve_mode
                     && (rd_col_r != COL_W'(BLOCK_QUADS)) && rd_port_free
@@ -338,6 +372,8 @@ module hy_resolve_writeback_walk
               done_r <= done_r | walk_mask;
               if (block_start) begin
                 phase_color_r <= spill_r || next_in_target_r;
+              end else if ((done_r | walk_mask) == '1) begin
+                state_r <= ST_DRAIN;
               end else begin
                 state_r <= ST_PICK;
               end
@@ -353,9 +389,10 @@ module hy_resolve_writeback_walk
             seg_sent_r <= seg_sent_r || seg_fire;
           end
         end
+        // A resolve read has left the tile buffer once it is granted, so the
+        // buffer is released without waiting for its data
         ST_DRAIN: begin
-          if (!o_col_rd_valid && !o_ds_rd_valid && col_none && ds_none && meta_empty
-              && !i_write_busy) begin
+          if (!o_col_rd_valid && !o_ds_rd_valid && col_none && ds_none) begin
             state_r          <= spill_r ? ST_MARK : ST_IDLE;
             o_buf_free_valid <= 1'b1;
             o_tile_read_done <= !spill_r;
@@ -393,21 +430,23 @@ module hy_resolve_writeback_walk
   // Side port reads
   // ==========================================================================
 
-  logic col_load;
-  logic col_fire;
-
+  // A read stays in the output register until every member has been granted
   assign col_load = square_go || (row_load && phase_color_r);
-  assign col_fire = o_col_rd_valid && i_col_rd_ready;
+  assign col_fire = o_col_rd_valid && ((o_col_rd_members & ~i_col_rd_grant) == '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_col_rd_valid <= 1'b0;
-      o_ds_rd_valid  <= 1'b0;
+      o_col_rd_valid   <= 1'b0;
+      o_col_rd_members <= '0;
+      o_ds_rd_valid    <= 1'b0;
     end else begin
       if (col_load) begin
-        o_col_rd_valid <= 1'b1;
-      end else if (i_col_rd_ready) begin
+        o_col_rd_valid   <= 1'b1;
+        o_col_rd_members <= square_go ? SQUARE_MEMBERS : ROW_MEMBERS;
+      end else if (col_fire) begin
         o_col_rd_valid <= 1'b0;
+      end else begin
+        o_col_rd_members <= o_col_rd_members & ~i_col_rd_grant;
       end
       if (row_load && !phase_color_r) begin
         o_ds_rd_valid <= 1'b1;
@@ -437,12 +476,12 @@ module hy_resolve_writeback_walk
   // Read returns
   // ==========================================================================
 
-  assign meta_in.square = o_col_rd_square;
-  assign meta_in.x      = o_col_rd_addr.quad[QUAD_W-1:1];
-  assign meta_in.y      = o_col_rd_addr.quad[QUAD_IDX_W-1:QUAD_W+1];
+  // Each read has its entry from the load on, so a member granted early
+  // always finds it
+  assign meta_in.square = square_go;
+  assign meta_in.x      = square_x;
+  assign meta_in.y      = square_y;
   assign meta_empty     = (meta_count == '0);
-
-  // Two reads may wait in the blender and one in the output register
   assign meta_ready     = (meta_count < $bits(meta_count)'(META - 1));
 
   hy_fifo #(
@@ -451,21 +490,52 @@ module hy_resolve_writeback_walk
   ) u_meta_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(col_fire),
+      .i_valid(col_load),
       /* verilator lint_off PINCONNECTEMPTY */
       .o_ready(),
       /* verilator lint_on PINCONNECTEMPTY */
       .i_data (meta_in),
       .o_valid(meta_valid),
-      .i_ready(i_col_rd_data_valid),
+      .i_ready(read_done),
       .o_data (meta),
       .o_count(meta_count)
   );
 
-  assign o_square_valid = i_col_rd_data_valid && meta.square;
+  // Members of one read return in any number of clocks, but never mixed with
+  // another read's, because the next read is presented only after the last
+  // grant of this one
+  assign members_used = meta.square ? SQUARE_MEMBERS : ROW_MEMBERS;
+  assign read_done    = (i_col_rd_data_valid != '0)
+                        && ((members_r | i_col_rd_data_valid) == members_used);
+
+  always_comb begin
+    for (int j = 0; j < 4; j++) begin
+      assembled[j] = i_col_rd_data_valid[j] ? i_col_rd_data[j] : held_r[j];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      members_r <= '0;
+    end else if (read_done) begin
+      members_r <= '0;
+    end else begin
+      members_r <= members_r | i_col_rd_data_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int j = 0; j < 4; j++) begin
+      if (i_col_rd_data_valid[j]) begin
+        held_r[j] <= i_col_rd_data[j];
+      end
+    end
+  end
+
+  assign o_square_valid = read_done && meta.square;
   assign o_square_x     = meta.x;
   assign o_square_y     = meta.y;
-  assign o_square       = i_col_rd_data;
+  assign o_square       = assembled;
 
   hy_resolve_writeback_pack #(
       .GROUP(LANES)
@@ -475,8 +545,8 @@ module hy_resolve_writeback_walk
       .i_reserve       (row_load && phase_color_r),
       .o_room          (col_room),
       .o_none_in_flight(col_none),
-      .i_data_valid    (i_col_rd_data_valid && !meta.square),
-      .i_data          (i_col_rd_data[LANES-1:0]),
+      .i_data_valid    (read_done && !meta.square),
+      .i_data          (assembled[LANES-1:0]),
       .o_beat_valid    (o_color_valid),
       .i_beat_ready    (i_color_ready),
       .o_beat          (o_color)
@@ -497,7 +567,7 @@ module hy_resolve_writeback_walk
       .o_beat          (o_depth)
   );
 
-  assign o_idle = (state_r == ST_IDLE) && (end_count == '0);
+  assign o_idle = (state_r == ST_IDLE) && (end_count == '0) && meta_empty && !i_write_busy;
 
 `ifndef SYNTHESIS
   // ==========================================================================
@@ -506,14 +576,26 @@ module hy_resolve_writeback_walk
 
   property p_col_rd_hold;
     @(posedge i_clk) disable iff (!i_rst_n)
-      (o_col_rd_valid && !i_col_rd_ready) |=> o_col_rd_valid
-                                             && (o_col_rd_addr == $past(
+      (o_col_rd_valid && !col_fire) |=> o_col_rd_valid && (o_col_rd_addr == $past(
         o_col_rd_addr
     )) && (o_col_rd_square == $past(
         o_col_rd_square
     ));
   endproperty
   assert property (p_col_rd_hold);
+
+  property p_grant_wanted;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_col_rd_grant & ~o_col_rd_members) == '0;
+  endproperty
+  assert property (p_grant_wanted);
+
+  // Returned members belong to the read at the head and arrive once each
+  property p_members_once;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (members_r & i_col_rd_data_valid) == '0
+      && ((members_r | i_col_rd_data_valid) & ~members_used) == '0;
+  endproperty
+  assert property (p_members_once);
 
   property p_ds_rd_hold;
     @(posedge i_clk) disable iff (!i_rst_n)
@@ -531,14 +613,14 @@ module hy_resolve_writeback_walk
   assert property (p_end_room);
 
   property p_meta_room;
-    @(posedge i_clk) disable iff (!i_rst_n) col_fire |-> meta_count < $bits(
+    @(posedge i_clk) disable iff (!i_rst_n) col_load |-> meta_count < $bits(
         meta_count
     )'(META);
   endproperty
   assert property (p_meta_room);
 
   property p_data_expected;
-    @(posedge i_clk) disable iff (!i_rst_n) i_col_rd_data_valid |-> meta_valid;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_col_rd_data_valid != '0) |-> meta_valid;
   endproperty
   assert property (p_data_expected);
 

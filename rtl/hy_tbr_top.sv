@@ -504,10 +504,11 @@ module hy_tbr_top
   // ==========================================================================
 
   logic          col_rd_valid;
-  logic          col_rd_ready;
   hy_tm_addr_t   col_rd_addr;
   logic          col_rd_square;
-  logic          col_rd_data_valid;
+  logic [3:0]    col_rd_members;
+  logic [3:0]    col_rd_grant;
+  logic [3:0]    col_rd_data_valid;
   hy_tm_square_t col_rd_data;
   logic        col_wr_valid;
   logic        col_wr_ready;
@@ -527,9 +528,10 @@ module hy_tbr_top
     .o_retire_valid      (retire_valid),
     .o_retire_tag        (retire_tag),
     .i_col_rd_valid      (col_rd_valid),
-    .o_col_rd_ready      (col_rd_ready),
     .i_col_rd_addr       (col_rd_addr),
     .i_col_rd_square     (col_rd_square),
+    .i_col_rd_members    (col_rd_members),
+    .o_col_rd_grant      (col_rd_grant),
     .o_col_rd_data_valid (col_rd_data_valid),
     .o_col_rd_data       (col_rd_data),
     .i_col_wr_valid      (col_wr_valid),
@@ -556,9 +558,10 @@ module hy_tbr_top
     .o_tile_done         (tile_done),
     .o_idle              (wb_idle),
     .o_col_rd_valid      (col_rd_valid),
-    .i_col_rd_ready      (col_rd_ready),
     .o_col_rd_addr       (col_rd_addr),
     .o_col_rd_square     (col_rd_square),
+    .o_col_rd_members    (col_rd_members),
+    .i_col_rd_grant      (col_rd_grant),
     .i_col_rd_data_valid (col_rd_data_valid),
     .i_col_rd_data       (col_rd_data),
     .o_col_wr_valid      (col_wr_valid),
@@ -589,5 +592,17 @@ module hy_tbr_top
     .i_b                 (cl_b[CL_WB]),
     .o_axi_err           (axi_err[CL_WB])
   );
+
+`ifndef SYNTHESIS
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  // A pass ends only with the writeback buffer empty and every write answered
+  property p_pass_end_written;
+    @(posedge i_clk) disable iff (!i_rst_n) pass_done |-> wb_idle;
+  endproperty
+  assert property (p_pass_end_written);
+`endif
 
 endmodule
