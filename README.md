@@ -57,7 +57,8 @@ middle of a frame, the block renders what it has, spills, and resumes.
   operations, per-block coarse bounds.
 - Quad ordering with per-lane tag free lists, a per-pixel scoreboard,
   successor links, a lane-banked payload table and rotating ready pickers.
-- OpenGL ES 3.0 blending on RGBA8 and RGB10A2, box resolve, fast clears.
+- OpenGL ES 3.0 blending on RGBA8 and RGB10A2, box resolve into a one-tile
+  writeback buffer, fast clears.
 - APB4 registers, a four-deep frame queue that captures the render states at
   push, and an AXI4 arbiter with per-client IDs and quotas.
 
@@ -100,9 +101,9 @@ for the empty entries.
 
 | Figure                                        | Large        | Small        | Target        | Target met      | Make target              |
 |-----------------------------------------------|--------------|--------------|---------------|-----------------|--------------------------|
-| Quads per clock into the shader interface     | 1.675        | 0.837        | 1.8 / 0.9     | no / no         | `make measure`           |
-| Same with random depth order                  | 1.521        | 0.735        | reported      | -               | `make measure`           |
-| Largest gap between tiles (clocks)            | 13           | 3            | 24            | yes / yes       | `make measure`           |
+| Quads per clock into the shader interface     | 1.833        | 0.882        | 1.8 / 0.9     | yes / no        | `make measure`           |
+| Same with random depth order                  | 1.622        | 0.763        | reported      | -               | `make measure`           |
+| Largest gap between tiles (clocks)            | 3            | 3            | 24            | yes / yes       | `make measure`           |
 | Entries whose triangle covers no sample       | 4.89 %       | 7.68 %       | under 5 %     | yes / no        | `make measure`           |
 | Top-level binning rate (triangles per clock)  | 0.599        | 0.411        | reported      | -               | `make measure`           |
 | Binner rate, triangles touching 1 or 2 tiles  | not measured | not measured | 1 per clock   | not measured    | none yet                 |
@@ -126,12 +127,14 @@ found during development. A failing test stays in the suite in
 `dv/tests/cases/known_large.list` or `known_small.list`, which `make test`
 runs and reports without failing. Both lists are empty at present.
 
-1. The shader-interface rate misses its target in both builds (1.675 and
-   0.837). A tile buffer is held for about 260 clocks (large) and 190 (small)
-   after its tile's end token, while a tile rasterizes in about 212 and 96, so
-   the next tile's first quad waits for its buffer. The small build reads a
-   buffer out at one quad per clock, and the writeback engine serves one tile
-   at a time. In the large build the shader tag pool also runs low.
+1. The small build's shader-interface rate misses its target (0.882 against
+   0.9 in `make measure`, 6,061 quads in 6,869 clocks). The lost clocks are
+   mostly quads waiting for their tile buffer. A 16x16 tile's blocks tend to
+   finish together, so the next tile's resolve waits in the one-tile
+   writeback buffer for the previous tile's 64 write beats, and the write
+   port then paces the buffer releases. A second tile of writeback buffer in
+   the small build would let the next tile resolve without that wait, which
+   has not been tried. No committed test prints the buffer hold time yet.
 2. With random depth order the rate falls further, as expected from early
    kills (a two-quad rasterizer is capped near 1.66 at 15% kills).
 3. The small build lists 7.68% entries whose triangle covers no sample on the
@@ -163,6 +166,8 @@ runs and reports without failing. Both lists are empty at present.
     failed record read drops the rest of its tile's records. A list entry
     past the heap end (a stale entry after a dropped write) is read as a
     failed record.
-11. `hy_binner_setup.sv` (977 lines) and `hy_resolve_writeback.sv` (815) are
-    past the 600-line split guideline, and not every file has been run through
-    Verible.
+11. `hy_binner_setup.sv` (977 lines) is past the 600-line split guideline,
+    and not every file has been run through Verible.
+12. The top-level tests of the writeback review cases (review_dr22 to
+    review_dr25) are specified in the design review record and not yet
+    written.
