@@ -101,8 +101,10 @@ for the empty entries.
 
 | Figure                                        | Large        | Small        | Target        | Target met      | Make target              |
 |-----------------------------------------------|--------------|--------------|---------------|-----------------|--------------------------|
-| Quads per clock into the shader interface     | 1.833        | 0.882        | 1.8 / 0.9     | yes / no        | `make measure`           |
+| Quads per clock into the shader interface     | 1.829        | 0.882        | 1.8 / 0.9     | yes / no        | `make measure`           |
 | Same with random depth order                  | 1.622        | 0.763        | reported      | -               | `make measure`           |
+| Same with write responses after 200 clocks    | 1.370        | 0.697        | reported      | -               | `make measure`           |
+| Tile buffer hold after the end token, mean    | 158.7        | 150.5        | reported      | -               | `make measure`           |
 | Largest gap between tiles (clocks)            | 3            | 3            | 24            | yes / yes       | `make measure`           |
 | Entries whose triangle covers no sample       | 4.89 %       | 7.68 %       | under 5 %     | yes / no        | `make measure`           |
 | Top-level binning rate (triangles per clock)  | 0.599        | 0.411        | reported      | -               | `make measure`           |
@@ -134,7 +136,7 @@ runs and reports without failing. Both lists are empty at present.
    writeback buffer for the previous tile's 64 write beats, and the write
    port then paces the buffer releases. A second tile of writeback buffer in
    the small build would let the next tile resolve without that wait, which
-   has not been tried. No committed test prints the buffer hold time yet.
+   has not been tried.
 2. With random depth order the rate falls further, as expected from early
    kills (a two-quad rasterizer is capped near 1.66 at 15% kills).
 3. The small build lists 7.68% entries whose triangle covers no sample on the
@@ -171,3 +173,6 @@ runs and reports without failing. Both lists are empty at present.
 12. The top-level tests of the writeback review cases (review_dr22 to
     review_dr25) are specified in the design review record and not yet
     written.
+13. With write responses 200 clocks late the rate falls to 1.370 and 0.697.
+    The writeback buffer sends short runs of beat columns while no band is
+    whole, and these short bursts use up the 32 outstanding writes.
