@@ -174,5 +174,5 @@ runs and reports without failing. Both lists are empty at present.
     review_dr25) are specified in the design review record and not yet
     written.
 13. With write responses 200 clocks late the rate falls to 1.370 and 0.697.
-    The writeback buffer sends short runs of beat columns while no band is
-    whole, and these short bursts use up the 32 outstanding writes.
+    The likely cause, not yet confirmed, is that the short runs of beat
+    columns sent while no band is whole use up the 32 outstanding writes.
