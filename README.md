@@ -174,5 +174,7 @@ runs and reports without failing. Both lists are empty at present.
     review_dr25) are specified in the design review record and not yet
     written.
 13. With write responses 200 clocks late the rate falls to 1.370 and 0.697.
-    The likely cause, not yet confirmed, is that the short runs of beat
-    columns sent while no band is whole use up the 32 outstanding writes.
+    A tile row is only 4 beats in both builds, so 32 outstanding row bursts
+    carry at most 128 beats per 200 clocks, about 0.64 beats per clock, below
+    what a tile needs. The short runs of beat columns sent while no band is
+    whole lower the figure further.
