@@ -586,6 +586,15 @@ At the end of the final pass every pixel inside the render target is written
 to the color surface as the box filter of its four samples, per channel
 ``(c0 + c1 + c2 + c3 + 2) >> 2`` at the channel's width.
 
+The color of a resolved tile is written in bursts that each cover whole bus
+beats (8 pixels in the large build, 4 in the small one) of one pixel row of
+the tile. A row usually leaves as one burst, clipped to the last beat that
+holds a pixel inside the render target, and may leave as several shorter
+bursts. Every pixel of the tile inside the render target is written exactly
+once, and WSTRB is low for pixels outside it. A clear-only tile is written
+one whole tile row per burst, with WSTRB low outside the render target. Rows
+of a tile below the render target are not written.
+
 Frames and passes
 =================
 
@@ -646,6 +655,9 @@ Shader responses                                 Any order, on the request's lan
 Two writes to one byte                           Never outstanding together
 A read of used bytes with a write outstanding    Never issued
 Writes to different tiles or surfaces            Order is free
+Color writes of two resolved tiles               Order is free; bursts of both may interleave
+Color writes of a clear-only and resolved tile   Order is free; bursts of both may interleave
+Depth-stencil store and color writes of a tile   Order is free; all complete before the pass ends
 Reads of lists and records                       Order is free; data is used in submission order
 Two frames                                       Strictly one after the other
 APB push while a frame runs                      Captured into the queue; the running frame is not affected

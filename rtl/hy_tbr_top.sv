@@ -503,11 +503,13 @@ module hy_tbr_top
   // Blend, resolve and writeback
   // ==========================================================================
 
-  logic        col_rd_valid;
-  logic        col_rd_ready;
-  hy_tm_addr_t col_rd_addr;
-  logic         col_rd_data_valid;
-  hy_tm_group_t col_rd_data;
+  logic          col_rd_valid;
+  hy_tm_addr_t   col_rd_addr;
+  logic          col_rd_square;
+  logic [3:0]    col_rd_members;
+  logic [3:0]    col_rd_grant;
+  logic [3:0]    col_rd_data_valid;
+  hy_tm_square_t col_rd_data;
   logic        col_wr_valid;
   logic        col_wr_ready;
   hy_tm_addr_t col_wr_addr;
@@ -526,8 +528,10 @@ module hy_tbr_top
     .o_retire_valid      (retire_valid),
     .o_retire_tag        (retire_tag),
     .i_col_rd_valid      (col_rd_valid),
-    .o_col_rd_ready      (col_rd_ready),
     .i_col_rd_addr       (col_rd_addr),
+    .i_col_rd_square     (col_rd_square),
+    .i_col_rd_members    (col_rd_members),
+    .o_col_rd_grant      (col_rd_grant),
     .o_col_rd_data_valid (col_rd_data_valid),
     .o_col_rd_data       (col_rd_data),
     .i_col_wr_valid      (col_wr_valid),
@@ -554,8 +558,10 @@ module hy_tbr_top
     .o_tile_done         (tile_done),
     .o_idle              (wb_idle),
     .o_col_rd_valid      (col_rd_valid),
-    .i_col_rd_ready      (col_rd_ready),
     .o_col_rd_addr       (col_rd_addr),
+    .o_col_rd_square     (col_rd_square),
+    .o_col_rd_members    (col_rd_members),
+    .i_col_rd_grant      (col_rd_grant),
     .i_col_rd_data_valid (col_rd_data_valid),
     .i_col_rd_data       (col_rd_data),
     .o_col_wr_valid      (col_wr_valid),
@@ -603,6 +609,8 @@ module hy_tbr_top
   //   pend_dec_valid           depth to rasterizer
   //   ds_rd_data_valid         depth to writeback
   //   col_rd_data_valid        blend to writeback
+  //   col_rd_grant             blend to writeback, per-quad grants held
+  //                            and checked in the writeback walk
   //   frame_start to pass_done control pulses and their replies
 
   // --------------------------------------------------------------------------
@@ -624,7 +632,6 @@ module hy_tbr_top
   logic                                      setup_wait_r;
   logic                                      ds_rd_wait_r;
   logic                                      ds_wr_wait_r;
-  logic                                      col_rd_wait_r;
   logic                                      col_wr_wait_r;
   logic                    [      LANES-1:0] quad_wait_r;
   logic                    [      LANES-1:0] tquad_wait_r;
@@ -643,7 +650,6 @@ module hy_tbr_top
   hy_tm_addr_t                               ds_rd_last_r;
   hy_tm_addr_t                               ds_wr_addr_last_r;
   hy_tm_data_t                               ds_wr_data_last_r;
-  hy_tm_addr_t                               col_rd_last_r;
   hy_tm_addr_t                               col_wr_addr_last_r;
   hy_tm_data_t                               col_wr_data_last_r;
   hy_quad_t                [      LANES-1:0] quad_last_r;
@@ -664,7 +670,6 @@ module hy_tbr_top
       setup_wait_r   <= 1'b0;
       ds_rd_wait_r   <= 1'b0;
       ds_wr_wait_r   <= 1'b0;
-      col_rd_wait_r  <= 1'b0;
       col_wr_wait_r  <= 1'b0;
       quad_wait_r    <= '0;
       tquad_wait_r   <= '0;
@@ -682,7 +687,6 @@ module hy_tbr_top
       setup_wait_r   <= setup_valid && !setup_ready;
       ds_rd_wait_r   <= ds_rd_valid && !ds_rd_ready;
       ds_wr_wait_r   <= ds_wr_valid && !ds_wr_ready;
-      col_rd_wait_r  <= col_rd_valid && !col_rd_ready;
       col_wr_wait_r  <= col_wr_valid && !col_wr_ready;
       quad_wait_r    <= quad_valid & ~{LANES{quad_ready}};
       tquad_wait_r   <= tquad_valid & ~{LANES{tquad_ready}};
@@ -705,7 +709,6 @@ module hy_tbr_top
     ds_rd_last_r       <= ds_rd_addr;
     ds_wr_addr_last_r  <= ds_wr_addr;
     ds_wr_data_last_r  <= ds_wr_data;
-    col_rd_last_r      <= col_rd_addr;
     col_wr_addr_last_r <= col_wr_addr;
     col_wr_data_last_r <= col_wr_data;
     quad_last_r        <= quad;
@@ -761,12 +764,6 @@ module hy_tbr_top
                        && ds_wr_data == ds_wr_data_last_r;
   endproperty
   assert property (p_ds_wr_hold);
-
-  property p_col_rd_hold;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      col_rd_wait_r |-> col_rd_valid && col_rd_addr == col_rd_last_r;
-  endproperty
-  assert property (p_col_rd_hold);
 
   property p_col_wr_hold;
     @(posedge i_clk) disable iff (!i_rst_n)
@@ -851,6 +848,12 @@ module hy_tbr_top
       tile_start_valid |-> claim_blk_busy == '0 && claim_late_busy == '0;
   endproperty
   assert property (p_claim_blocks_idle);
+
+  // A pass ends only with the writeback buffer empty and every write answered
+  property p_pass_end_written;
+    @(posedge i_clk) disable iff (!i_rst_n) pass_done |-> wb_idle;
+  endproperty
+  assert property (p_pass_end_written);
 `endif
 
 endmodule
