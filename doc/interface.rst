@@ -300,6 +300,15 @@ lies above its tail or whose tail lies past the heap end is treated the same
 way. An entry that points past the heap end is treated as a failed record
 read. Neither can occur unless a write of the list was dropped.
 
+While binning, the block reads back the header of a list it wrote out
+earlier in the pass before it appends to that list. A header read back with a
+fill count of zero, a head above its tail or a tail not below the chunks
+allocated so far in the pass is not appended to, and neither is a header
+whose read failed. The list is started again in a new chunk, as at the first
+entry of its tile or group, and its header is written again later in the
+pass. The entries written before are lost, and no ERR_STATUS bit is set
+beyond that of the failed access.
+
 Color surface
 -------------
 

@@ -277,6 +277,7 @@ module hy_list_manager
       .i_rst_n         (i_rst_n),
       .i_tile_hdr_base (i_desc.tile_hdr_base),
       .i_group_hdr_base(i_desc.group_hdr_base),
+      .i_chunks_used   (ptr_r),
       .i_push          (lk_commit),
       .i_push_item     (lk_item),
       .o_full          (queue_full),
@@ -638,6 +639,34 @@ module hy_list_manager
       !(o_aw_valid && i_aw_ready && shadow_valid_r[shadow_aw_r]);
   endproperty
   assert property (p_shadow_room);
+
+  // --------------------------------------------------------------------------
+  // Write regions
+  // --------------------------------------------------------------------------
+
+  localparam logic [AXI_AW:0] TILE_TABLE_BYTES = (AXI_AW + 1)'(8) << TILE_IDX_W;
+  localparam logic [AXI_AW:0] GROUP_TABLE_BYTES = (AXI_AW + 1)'(8) << GROUP_IDX_W;
+
+  logic [AXI_AW:0] aw_start;
+  logic [AXI_AW:0] aw_end;
+  logic            aw_in_heap;
+  logic            aw_in_tiles;
+  logic            aw_in_groups;
+
+  function automatic logic aw_inside(logic [AXI_AW-1:0] base, logic [AXI_AW:0] size);
+    return aw_start >= {1'b0, base} && aw_end <= {1'b0, base} + size;
+  endfunction
+
+  assign aw_start     = {1'b0, o_aw.addr};
+  assign aw_end       = aw_start + ((AXI_AW + 1)'(o_aw.len) + 1'b1) * (AXI_AW + 1)'(BEAT_BYTES);
+  assign aw_in_heap   = aw_inside(i_desc.heap_base, (AXI_AW + 1)'(i_desc.heap_size));
+  assign aw_in_tiles  = aw_inside(i_desc.tile_hdr_base, TILE_TABLE_BYTES);
+  assign aw_in_groups = aw_inside(i_desc.group_hdr_base, GROUP_TABLE_BYTES);
+
+  property p_write_in_regions;
+    @(posedge i_clk) disable iff (!i_rst_n) o_aw_valid |-> aw_in_heap || aw_in_tiles || aw_in_groups;
+  endproperty
+  assert property (p_write_in_regions);
 `endif
 
 endmodule

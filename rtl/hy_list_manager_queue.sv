@@ -9,8 +9,9 @@ module hy_list_manager_queue
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic [AXI_AW-1:0] i_tile_hdr_base,
-    input logic [AXI_AW-1:0] i_group_hdr_base,
+    input logic [ AXI_AW-1:0] i_tile_hdr_base,
+    input logic [ AXI_AW-1:0] i_group_hdr_base,
+    input logic [CHUNK_W-1:0] i_chunks_used,
 
     input  logic        i_push,
     input  hy_lm_item_t i_push_item,
@@ -170,22 +171,30 @@ module hy_list_manager_queue
 
   // Only the word of the refilled header is kept from the beat. The other
   // words may belong to headers whose eviction writes are still outstanding.
+  logic [63:0] r_header_word;
+  logic        r_header_bad;
+
+  assign r_header_word = 64'(i_r.data >> (64 * track_head.part));
+
+  // A header whose write was dropped reads back stale, and its tail can lie
+  // past the heap end, so such a header starts its list again. A valid tail
+  // was allocated before its header was written and lies below the chunks
+  // allocated so far. Whole words are compared to catch stale upper bits.
+  assign r_header_bad = (r_header_word[63:60] == 4'd0)
+                     || (r_header_word[31:0] > 32'(r_header_word[59:32]))
+                     || (r_header_word[59:32] >= 28'(i_chunks_used));
+
   always_ff @(posedge i_clk) begin
     if (i_push) begin
       q_item_r[q_tail_r] <= i_push_item;
     end
     if (i_r_valid) begin
-      // Chunk numbers are 26 bits wide, the rest of each word is zero
-      /* verilator lint_off UNUSEDSIGNAL */
-      logic [63:0] header;
-      /* verilator lint_on UNUSEDSIGNAL */
-      header = 64'(i_r.data >> (64 * track_head.part));
       q_refill_r[track_head.slot][track_head.lane] <= '{
-          head: header[CHUNK_W-1:0],
-          tail: header[32+CHUNK_W-1:32],
-          fill: header[63:60]
+          head: r_header_word[CHUNK_W-1:0],
+          tail: r_header_word[32+CHUNK_W-1:32],
+          fill: r_header_word[63:60]
       };
-      q_err_r[track_head.slot][track_head.lane] <= i_r.resp[1];
+      q_err_r[track_head.slot][track_head.lane] <= i_r.resp[1] || r_header_bad;
     end
   end
 
