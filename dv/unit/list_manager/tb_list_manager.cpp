@@ -42,6 +42,8 @@ struct Options {
   int      min_shared_reads = 0; // header reads of a beat with a write outstanding
   bool     rate       = false;  // two-entry beats on an 8x8 block of hot tiles
   double   min_rate   = 0.0;    // entries per clock the rate run must reach
+  int      write_errors = 0;    // writes answered SLVERR and dropped, percent
+  int      min_stale_reads = 0; // header beats read back with a dropped header
   bool     verbose    = false;
 };
 
@@ -93,6 +95,7 @@ struct PendingWrite {
 struct Response {
   uint64_t time;
   int      write;                // index into writes for B, -1 for R
+  bool     error;
   uint32_t data[8];
 };
 
@@ -197,6 +200,9 @@ class Bench {
   int                  exhaustions_ = 0;
   uint64_t             writes_seen_ = 0, partial_beats_ = 0, rewrites_ = 0;
   uint64_t             shared_reads_ = 0;
+  uint64_t             failed_writes_ = 0, stale_reads_ = 0;
+  bool                 axi_err_seen_ = false;
+  std::set<uint64_t>   dropped_headers_;
   std::set<uint64_t>   heap_beats_;
   uint64_t             first_accept_ = 0, last_accept_ = 0, accepted_beats_ = 0;
   size_t               rate_start_ = 0;
@@ -230,7 +236,7 @@ void Bench::step() {
   bool r_now = !r_q_.empty() && r_q_.front().time <= now_;
   if (!top_->i_rst_n) b_now = r_now = false;
   top_->i_b_valid = b_now;
-  top_->i_b_resp  = 0;
+  top_->i_b_resp  = b_now && b_q_.front().error ? 2 : 0;
   top_->i_r_valid = r_now;
   top_->i_r_resp  = 0;
   top_->i_r_last  = 1;
@@ -312,6 +318,7 @@ void Bench::step() {
       rsp.time  = now_ + 1 + rng_() % opt_.max_lat;
       if (!b_q_.empty() && rsp.time < b_q_.back().time) rsp.time = b_q_.back().time;
       rsp.write = int(writes_.size() - 1);
+      rsp.error = chance(opt_.write_errors);
       b_q_.push_back(rsp);
       aw_q_.pop_front();
     }
@@ -344,6 +351,19 @@ void Bench::step() {
     rsp.write = -1;
     for (int w = 0; w < DW_WORDS; w++) rsp.data[w] = mem_.read32(addr + 4 * w);
     r_q_.push_back(rsp);
+
+    // A beat holding a header whose write was dropped, which reads back
+    // inconsistent. The bench cannot tell which header of the beat the
+    // read is for, so this counts beats, not refills.
+    for (uint64_t hdr = addr; hdr < addr + DW_BYTES; hdr += 8) {
+      if (!dropped_headers_.count(hdr)) continue;
+      uint32_t head = mem_.read32(hdr);
+      uint32_t w1   = mem_.read32(hdr + 4);
+      if (w1 >> 28 == 0 || head > (w1 & 0x0fffffff) || (w1 & 0x0fffffff) >= heap_size_ / 64) {
+        stale_reads_++;
+        break;
+      }
+    }
   }
 
   bool taken_now = top_->i_bin_valid && top_->o_bin_ready;
@@ -351,6 +371,7 @@ void Bench::step() {
     CHECK(!beat_taken_, "beat taken twice");
     beat_taken_ = true;
   }
+  if (top_->o_axi_err) axi_err_seen_ = true;
   if (top_->o_flush_done) flush_done_seen_ = true;
   if (top_->o_pass_reset_done) reset_done_seen_ = true;
 
@@ -362,9 +383,15 @@ void Bench::step() {
   // Responses delivered at this edge
   if (b_now) {
     PendingWrite& pw = writes_[b_q_.front().write];
+    bool error = b_q_.front().error;
+    if (error) failed_writes_++;
     for (auto& kv : pw.data) {
       if (kv.first == ~0ull) continue;
-      mem_.write8(kv.first, kv.second);
+      bool header = (kv.first >= tile_base_ && kv.first < tile_base_ + 8 * 65536) ||
+                    (kv.first >= group_base_ && kv.first < group_base_ + 8 * 4096);
+      if (header && error) dropped_headers_.insert(kv.first & ~7ull);
+      if (header && !error) dropped_headers_.erase(kv.first & ~7ull);
+      if (!error) mem_.write8(kv.first, kv.second);
       busy_bytes_.erase(kv.first);
     }
     pw.data.clear();
@@ -405,6 +432,7 @@ void Bench::pass_reset() {
   CHECK(!top_->o_exhausted, "exhausted still set after pass reset");
   model_.reset();
   heap_beats_.clear();
+  dropped_headers_.clear();
 }
 
 // ============================================================================
@@ -504,7 +532,9 @@ void Bench::flush_and_check() {
   top_->i_flush_req = 0;
   wait_for("flush done", [&] { return flush_done_seen_; });
   CHECK(outstanding_ == 0 && b_q_.empty(), "flush done with %d writes outstanding", outstanding_);
-  check_lists();
+  // Dropped writes leave lists that cannot be decoded, so only the write
+  // addresses and the handshakes are checked
+  if (!opt_.write_errors) check_lists();
 }
 
 // ============================================================================
@@ -643,7 +673,11 @@ int Bench::run() {
       for (int wait = 0;; wait++) {
         step();
         if (!beat_taken_ && top_->o_exhausted) {
-          CHECK(!fits, "beat of triangle %u refused although it fits (%llu + %llu <= %llu)", beat.seq,
+          // After a dropped header write the list is started again or
+          // continues from an older header, so the model's chunk count no
+          // longer holds. The write address check still bounds the heap.
+          CHECK(!fits || opt_.write_errors,
+                "beat of triangle %u refused although it fits (%llu + %llu <= %llu)", beat.seq,
                 (unsigned long long)model_.chunks, (unsigned long long)model_.need(beat),
                 (unsigned long long)chunks);
           if (opt_.verbose) std::printf("  refused tri %u at %llu\n", beat.seq, (unsigned long long)now_);
@@ -663,7 +697,8 @@ int Bench::run() {
           }
         }
         if (beat_taken_) {
-          CHECK(fits, "beat of triangle %u accepted past the heap end (%llu + %llu > %llu)", beat.seq,
+          CHECK(fits || opt_.write_errors,
+                "beat of triangle %u accepted past the heap end (%llu + %llu > %llu)", beat.seq,
                 (unsigned long long)model_.chunks, (unsigned long long)model_.need(beat),
                 (unsigned long long)chunks);
           model_.accept(beat);
@@ -696,6 +731,10 @@ int Bench::run() {
         (unsigned long long)rewrites_);
   CHECK(shared_reads_ >= uint64_t(opt_.min_shared_reads),
         "only %llu header reads of a beat with a write outstanding", (unsigned long long)shared_reads_);
+  CHECK(stale_reads_ >= uint64_t(opt_.min_stale_reads), "only %llu header beats read back with a stale header",
+        (unsigned long long)stale_reads_);
+  CHECK(axi_err_seen_ == (failed_writes_ != 0), "error flag %d after %llu failed writes", int(axi_err_seen_),
+        (unsigned long long)failed_writes_);
   if (opt_.rate) {
     double clocks = double(last_accept_ - first_accept_ + 1);
     double rate = 2.0 * double(accepted_beats_) / clocks;
@@ -704,10 +743,12 @@ int Bench::run() {
     CHECK(rate >= opt_.min_rate, "rate %.3f below %.3f entries per clock", rate, opt_.min_rate);
   }
   std::printf("seed %llu: %d frames, %d exhaustions, %llu writes (%llu partial beats, %llu beats rewritten), "
-              "%llu header reads beside an outstanding write, %llu clocks, %d errors\n",
+              "%llu header reads beside an outstanding write, %llu failed writes, %llu stale header beats read, "
+              "%llu clocks, %d errors\n",
               (unsigned long long)opt_.seed, opt_.frames, exhaustions_, (unsigned long long)writes_seen_,
               (unsigned long long)partial_beats_, (unsigned long long)rewrites_,
-              (unsigned long long)shared_reads_, (unsigned long long)now_, g_errors);
+              (unsigned long long)shared_reads_, (unsigned long long)failed_writes_,
+              (unsigned long long)stale_reads_, (unsigned long long)now_, g_errors);
   return g_errors ? 1 : 0;
 }
 
@@ -737,6 +778,8 @@ int main(int argc, char** argv) {
     else if (const char* v = value("--min-shared-reads=")) opt.min_shared_reads = std::atoi(v);
     else if (arg == "--rate") opt.rate = true;
     else if (const char* v = value("--min-rate=")) opt.min_rate = std::atof(v);
+    else if (const char* v = value("--write-errors=")) opt.write_errors = std::atoi(v);
+    else if (const char* v = value("--min-stale-reads=")) opt.min_stale_reads = std::atoi(v);
     else if (arg == "--verbose") opt.verbose = true;
     else if (arg[0] != '+') {
       std::printf("unknown option %s\n", arg.c_str());
