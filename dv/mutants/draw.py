@@ -587,10 +587,16 @@ def write_table(path, rows, append, seed, digest):
             handle.write("\t".join(str(row[c]) for c in COLUMNS) + "\n")
 
 
-def select(pool, count, units, taken):
-    """Pick count lines, half control, every listed unit at least once."""
-    quota = {"control": count // 2, "datapath": count - count // 2}
+def select(pool, count, units, taken, existing=()):
+    """Pick count lines so that the table is half control, every listed unit at least once."""
+    total = len(existing) + count
+    held = {"control": 0, "datapath": 0}
     per_unit = {unit: 0 for unit in units}
+    for row in existing:
+        held[row["class"]] += 1
+        per_unit[row["unit"]] = per_unit.get(row["unit"], 0) + 1
+    quota = {"control": max(0, total // 2 - held["control"])}
+    quota["datapath"] = count - quota["control"]
     chosen = []
 
     def take(item):
@@ -599,8 +605,10 @@ def select(pool, count, units, taken):
         per_unit[item["unit"]] += 1
         taken.add((item["file"], item["line"]))
 
-    # One line per unit first, then fill the class quotas
+    # One line per unit without rows first, then fill the class quotas
     for unit in units:
+        if per_unit[unit]:
+            continue
         for item in pool:
             if item["unit"] == unit and quota[item["class"]] > 0 and \
                     (item["file"], item["line"]) not in taken:
@@ -653,17 +661,21 @@ def main():
         raise SystemExit("draw.py: %s already holds a draw; later draws use --add" % args.table)
     if args.add and any(row["status"] == "" for row in existing):
         raise SystemExit("draw.py: %s has a row without status" % args.table)
+    # Lines move under later edits, so a held line is also known by its text
     taken = {(row["file"], int(row["line"])) for row in existing}
+    held_text = {(row["file"], row["old"]) for row in existing}
+    taken |= {(item["file"], item["line"]) for item in pool
+              if (item["file"], item["raw"].strip()) in held_text}
     if args.add and args.seed == SEED:
         raise SystemExit("draw.py: a later draw needs its own --seed")
 
     order = shuf(pool, args.seed + ":lines")
-    chosen = select(order, args.count, present, {(f, n) for f, n in taken})
+    chosen = select(order, args.count, present, set(taken), existing)
     if len(chosen) != args.count:
         raise SystemExit("draw.py: only %d of %d lines could be drawn" % (len(chosen), args.count))
 
     rows = []
-    first = len(existing) + 1
+    first = max([int(row["id"][1:]) for row in existing] + [0]) + 1
     for index, item in enumerate(chosen):
         ident = "M%02d" % (first + index)
         fault = shuf(item["faults"], "%s:%s:%d" % (args.seed, item["file"], item["line"]), 1)[0]
