@@ -69,8 +69,10 @@ string, the file and the line number.
 
 The table is committed before any mutant is run. A row leaves the table only
 if its mutant does not build or its line is gone. A later draw (``draw.py
---add --seed <new seed>``) appends rows with new ids and never draws a line
-that the table already holds.
+--add --seed <new seed> --count <n>``) appends rows with ids above the highest
+one in the table. It never draws a line that the table holds, by number or by
+text, and it tops up the class that is short, so the table stays half control.
+Its seed is recorded in the comment line above its rows.
 
 Fault operators
 ===============
@@ -110,7 +112,9 @@ class         ``control`` or ``datapath``
 operator      fault operator
 old           the line as drawn, without its indentation
 new           the line with the fault applied
-test          make target that must fail with the fault in place
+test          the case that must fail with the fault in place: a build, a
+              top-level test and a seed (``large mesh 1``), a unit target
+              (``test-list-manager``), or ``eqy`` for a proved equivalence
 status        ``open``, ``killed``, ``survived``, ``equivalent`` or ``waived``
 ============  ===============================================================
 
@@ -121,54 +125,91 @@ Running
 into ``build/mutants/<id>/tree``, copies ``rtl/`` there and applies the
 fault, after checking that the line still reads exactly as the ``old``
 column. A line that later edits have moved is found again when exactly one
-line of the file reads as ``old``, and the verdict gives the new line
-number. If several lines read as ``old``, the row is reported stale until
-its line column is corrected. Because the copy takes the place of ``rtl/`` in that tree, no make
-fragment needs a separate RTL directory variable, and a fragment cannot test
-the unchanged RTL by mistake. The covering test's build goal
-(``mutant-build-<test>`` in ``dv/mutants/mutants.mk``) is made first and the
-test second, each under a wall-clock limit. A unit test is stopped at its
-first ``FAIL`` line. A top-level list prints its verdicts only at the end and
-always runs whole. The verdicts are listed in the following table and
-collected in ``build/mutants/results.tsv``.
+line of the file has the same tokens as ``old``, so a change of spacing alone
+(a reformat) still matches, and the fault is then made on that line's own
+spacing. If several lines match, the row is reported stale until its line
+column is corrected. If none matches, the line is gone. Because the copy takes
+the place of ``rtl/`` in that tree, no make fragment needs a separate RTL
+directory variable, and a fragment cannot test the unchanged RTL by mistake.
 
-===============  ================================================  =========
-Verdict          Meaning                                           Kill
-===============  ================================================  =========
-``killed``       the test printed ``FAIL`` (a watchdog included)   yes
-``survived``     the test passed                                   no
-``build-error``  the copy did not build, so the row leaves         no
-``timeout``      a wall-clock limit expired, or a top-level case   no
-                 ended without a verdict
-``stale``        no line reads as ``old``, or several do           no
-``error``        make failed without a ``FAIL`` line               no
-===============  ================================================  =========
+A row is built first and run second, so a fault that does not compile is
+never read as a kill.
 
-``run.py --record`` writes killed and survived verdicts into the status
-column. A survivor gets a new test, or is proved equivalent with eqy or mcy
-and marked ``equivalent``. At most two rows may be marked ``waived``, and
-each waiver is listed with its reason in the section below.
+* A top-level row builds one testbench (``mutant-build-large`` or
+  ``mutant-build-small``) and runs its one case as ``make test-top`` does.
+  The case kills the mutant if it prints ``FAIL`` (a watchdog included) or
+  stops on a failed assertion. Before any row runs, the unchanged design is
+  built the same way, and every case named in the table must pass on it, or
+  the rows that name it are reported as errors.
+* A unit row makes its unit target and is stopped at the first ``FAIL``
+  line.
+* An ``eqy`` row proves the module of the faulted file equal to the original
+  with ``eqy`` (strategy ``sat``, temporal induction on every partition).
+
+Top-level mutant builds are cheap because they share the work of the
+baseline build through ``ccache``, kept in ``build/mutants/ccache``. The
+model is built with ``-fno-inline -fno-dfg --output-groups 0``, so that every
+module has its own C++ files and a one-line fault changes only the files of
+its module, and at ``-O0``. A mutant build then runs Verilator and compiles
+two to six files. Wall-clock limits are 1,800 s per build and 600 s per case.
+
+The verdicts are listed in the following table and collected in
+``build/mutants/results.tsv``.
+
+==================  ================================================  =========
+Verdict             Meaning                                           Kill
+==================  ================================================  =========
+``killed``          the case failed, a watchdog or an assertion       yes
+                    included
+``equivalent``      eqy proved the faulted module equal               no
+``survived``        the case passed                                   no
+``not-equivalent``  eqy found a difference                            no
+``build-error``     the copy did not build, so the row leaves         no
+``timeout``         a wall-clock limit expired                        no
+``stale``           no line reads as ``old``, or several do           no
+``error``           no verdict, or the case fails on the unchanged    no
+                    design
+==================  ================================================  =========
+
+``run.py --record`` writes killed, survived and equivalent verdicts into the
+status column. A survivor gets a new test, or is proved equivalent with eqy or
+mcy and marked ``equivalent``. At most two rows may be marked ``waived``, and
+each waiver is listed with its reason in the section below. The directed
+tests written for survivors are in ``dv/tb/tb_directed.cpp`` and run in
+``make test`` from ``dv/tests/cases/top.list``.
 
 Continuous integration
 ======================
 
-``make mutants`` runs the rows of the units named in ``MUTANT_UNITS`` and
-fails unless every one of them is killed. A unit is added to the list in the
-landing where its own tests first pass on the unchanged design. The units in
-CI are listed in the following table.
+``make mutants`` runs the rows of the units named in ``MUTANT_UNITS``,
+``NPROC`` rows at a time, and fails unless every one of them is killed,
+proved equivalent or waived. ``make mutants-check`` applies every row without
+running it, to find rows whose line has changed.
 
-==============  =====================  =======================================
-Unit            Covering test          Reason
-==============  =====================  =======================================
-list manager    ``test-list-manager``  the unit testbench passes
-quad order      ``test-quad-order``    the unit testbench passes
-==============  =====================  =======================================
+Results
+=======
 
-The rows of the other units are covered by ``test-top`` and wait until the
-top-level tests pass. ``make mutants-check`` applies every row without running it, to find
-rows whose line has changed.
+Results are being collected.
 
 Waivers
 =======
 
-No row is waived.
+Two rows are waived. Each is equivalent in the design by an argument that
+reaches outside the faulted module, which eqy cannot take in, because eqy
+matches registers and proves every partition by induction on its own.
+
+=====  ========================================================================
+Row    Reason
+=====  ========================================================================
+M05    The fault changes the reset value of the tile scheduler's list state. A
+       slot's list state is written when the slot is allocated, before its
+       valid bit is set, and every read of it is qualified by that bit or by
+       data that only an allocated slot can have in flight, so the reset value
+       is never read. eqy sees two different reset values of one register.
+M13    The fault changes ``<`` to ``<=`` in the column offset of the binner's
+       stage 7. The two differ only when ``sdy7_r`` is zero, and then the
+       offset is ``sdy48_7_r`` against ``-sdy48_7_r``. Both pipeline
+       registers are loaded under the same enable from ``sdy`` and ``48 *
+       sdy``, so ``sdy48_7_r`` is zero whenever ``sdy7_r`` is, and the results
+       are equal. eqy treats the two registers as free inputs.
+=====  ========================================================================

@@ -33,7 +33,7 @@ UNIT_TESTS = {
     "list_manager": "test-list-manager",
     "quad_order": "test-quad-order",
 }
-TOP_TEST = "test-top"
+TOP_TEST = "none"
 
 EXCLUDED = re.compile(r"^hy_((.*_)?pkg|ram_.*|fifo|arb_rr|tbr_top)\.sv$")
 

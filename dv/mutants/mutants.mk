@@ -7,23 +7,22 @@ HY_MUTANTS_MK := 1
 
 MUTANT_DIR   := dv/mutants
 MUTANT_TABLE := $(MUTANT_DIR)/mutants.tsv
-MUTANT_JOBS  ?= 5
-
-# Units whose own tests pass; their rows run in CI
+MUTANT_JOBS  ?= $(NPROC)
+MUTANT_ALL   := $(shell awk -F'\t' '!/^\#/ && $$1 != "id" {print $$4}' $(MUTANT_TABLE) | sort -u)
 MUTANT_UNITS := list_manager quad_order
 
 .PHONY: mutants mutants-check mutant-build-test-list-manager mutant-build-test-quad-order \
-        mutant-build-test-top mutant-build-measure
+        mutant-build-large mutant-build-small
 
+# The baseline build takes the whole machine, then rows run MUTANT_JOBS at a
+# time with one job each
 mutants:
 	python3 $(MUTANT_DIR)/run.py --table $(MUTANT_TABLE) --jobs $(MUTANT_JOBS) \
-	  --make-jobs $$(( $(NPROC) / $(MUTANT_JOBS) > 0 ? $(NPROC) / $(MUTANT_JOBS) : 1 )) \
-	  --units $(MUTANT_UNITS)
+	  --make-jobs $(NPROC) --units $(MUTANT_UNITS)
 
 # Every row still applies to the current RTL
 mutants-check:
-	python3 $(MUTANT_DIR)/run.py --table $(MUTANT_TABLE) --dry-run \
-	  --units $$(awk -F'\t' '!/^#/ && $$1 != "id" {print $$4}' $(MUTANT_TABLE) | sort -u)
+	python3 $(MUTANT_DIR)/run.py --table $(MUTANT_TABLE) --dry-run --units $(MUTANT_ALL)
 
 # ----------------------------------------------------------------------------
 # Build goals
@@ -35,9 +34,20 @@ mutant-build-test-list-manager: $(LM_BINS)
 
 mutant-build-test-quad-order: $(QO_BINS) $(QO_FAULT_BINS)
 
-mutant-build-test-top: $(BUILD)/tb_unit/tb_unit $(BUILD)/tb_large/Vhy_tbr_top \
-                       $(BUILD)/tb_small/Vhy_tbr_top
+mutant-build-large: $(BUILD)/tb_large/Vhy_tbr_top
 
-mutant-build-measure: $(BUILD)/tb_large/Vhy_tbr_top $(BUILD)/tb_small/Vhy_tbr_top
+mutant-build-small: $(BUILD)/tb_small/Vhy_tbr_top
+
+# Top-level mutant builds go through ccache at -O0, because a mutant runs one
+# short case. Modules are kept apart and the DFG pass is off, so that a
+# one-line change rewrites only its own module's files and not the global
+# temporaries of every other one. run.py sets MUTANT_CACHE.
+ifdef MUTANT_CACHE
+TB_VFLAGS += --output-groups 0 -fno-inline -fno-dfg \
+             -MAKEFLAGS "OBJCACHE=ccache OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+export CCACHE_DIR     := $(MUTANT_CACHE)
+export CCACHE_BASEDIR := $(abspath .)
+export CCACHE_NOHASHDIR := 1
+endif
 
 endif

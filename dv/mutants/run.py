@@ -5,6 +5,7 @@
 
 import argparse
 import os
+import re
 import shutil
 import signal
 import subprocess
@@ -20,10 +21,12 @@ from draw import COLUMNS, read_table  # noqa: E402
 
 OUT = os.path.join(ROOT, "build", "mutants")
 RESULTS = os.path.join(OUT, "results.tsv")
+CACHE = os.path.join(OUT, "ccache")
 RESULT_COLUMNS = ["id", "unit", "test", "result", "seconds", "detail"]
 
-# Top-level targets print their verdicts only at the end of the list
-TOP_TESTS = ("test-top", "measure")
+# A top-level row names one case: build, test name and seed
+TOP_CASE = re.compile(r"^(large|small) ([A-Za-z0-9_]+) ([0-9]+)$")
+TOP_RUN = ["+verilator+rand+reset+2"]
 
 # Entries of the tree that are not linked into a mutant's work tree
 PRIVATE = {"rtl", "build", ".git"}
@@ -34,7 +37,7 @@ PRIVATE = {"rtl", "build", ".git"}
 
 
 def make_tree(row, base):
-    """Link the repository into base, with a private rtl/ copy holding the fault."""
+    """Link the repository into base, with a private rtl/ copy holding the fault, if any."""
     tree = os.path.join(base, "tree")
     if os.path.exists(tree):
         shutil.rmtree(tree)
@@ -44,6 +47,8 @@ def make_tree(row, base):
             continue
         os.symlink(os.path.join(ROOT, name), os.path.join(tree, name))
     shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(tree, "rtl"), symlinks=False)
+    if row is None:
+        return tree, None
 
     # Apply the one-line change
     path = os.path.join(tree, row["file"])
@@ -52,22 +57,59 @@ def make_tree(row, base):
     number = int(row["line"])
     if row["new"] == row["old"]:
         return None, "new text equals old text"
-
-    # A line that edits have moved is found again by its exact text
     if number < 1 or number > len(lines) or lines[number - 1].strip() != row["old"]:
-        matches = [k + 1 for k, text in enumerate(lines) if text.strip() == row["old"]]
-        if not matches:
-            return None, "line %d is gone" % number
-        if len(matches) > 1:
-            return None, "line %d has moved and %d lines read as old, so the line column needs an edit" % (
-                number, len(matches))
-        number = matches[0]
-    original = lines[number - 1]
-    indent = original[:len(original) - len(original.lstrip())]
-    lines[number - 1] = indent + row["new"]
+        number, problem = find_line(lines, row, number)
+        if problem:
+            return None, problem
+    lines[number - 1] = faulted(lines[number - 1], row["old"], row["new"])
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
     return tree, number
+
+
+INSTANCE = re.compile(r"^\s*((?:hy|fakeram7|fakeregfile)_[A-Za-z0-9_]*)\s*(?:#|[a-z]\w*\s*\()", re.M)
+
+TOKEN = re.compile(r"[A-Za-z0-9_$']+|\S")
+
+
+def tokens(text):
+    return TOKEN.findall(text)
+
+
+def find_line(lines, row, number):
+    """Find a moved line by its tokens, so that a change of spacing alone still matches."""
+    wanted = tokens(row["old"])
+    matches = [k + 1 for k, text in enumerate(lines) if tokens(text) == wanted]
+    if not matches:
+        return None, "line %d is gone" % number
+    if len(matches) > 1:
+        return None, "line %d has moved and %d lines read as old, so the line column needs an edit" % (
+            number, len(matches))
+    return matches[0], None
+
+
+def faulted(line, old, new):
+    """The line with the change from old to new made on its own tokens and spacing."""
+    if line.strip() == old:
+        indent = line[:len(line) - len(line.lstrip())]
+        return indent + new
+    spans = [m.span() for m in TOKEN.finditer(line)]
+    before = list(TOKEN.finditer(old))
+    after = list(TOKEN.finditer(new))
+    head = 0
+    while head < min(len(before), len(after)) and before[head].group() == after[head].group():
+        head += 1
+    tail = 0
+    while tail < min(len(before), len(after)) - head and \
+            before[-1 - tail].group() == after[-1 - tail].group():
+        tail += 1
+
+    # Replace the differing tokens, keeping the line's spacing around them
+    start = spans[head][0] if head < len(spans) else len(line)
+    end = spans[len(spans) - tail - 1][1] if len(spans) - tail > head else start
+    new_start = after[head].start() if head < len(after) else len(new)
+    new_end = after[len(after) - tail - 1].end() if len(after) - tail > head else new_start
+    return line[:start] + new[new_start:new_end] + line[end:]
 
 
 # ----------------------------------------------------------------------------
@@ -78,12 +120,16 @@ def make_tree(row, base):
 def run_make(tree, goal, log, timeout, jobs, stop_on_fail=False):
     """Run one make goal in the work tree; return (exit code, timed out, stopped at a FAIL line)."""
     args = ["make", "-C", tree, "-f", "Makefile", "-f", "dv/mutants/mutants.mk",
-            "BUILD=build", "NPROC=%d" % jobs, "-j%d" % jobs, goal]
+            "BUILD=build", "NPROC=%d" % jobs, "-j%d" % jobs, "MUTANT_CACHE=" + CACHE, goal]
+    return run_process(args, tree, log, timeout, stop_on_fail)
+
+
+def run_process(args, cwd, log, timeout, stop_on_fail=False):
     deadline = time.time() + timeout
     with open(log, "w") as handle:
         handle.write("# %s\n" % " ".join(args))
         handle.flush()
-        proc = subprocess.Popen(args, stdout=handle, stderr=subprocess.STDOUT,
+        proc = subprocess.Popen(args, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
                                 start_new_session=True)
         while True:
             try:
@@ -110,21 +156,76 @@ def failed_line(log):
     return None
 
 
-def top_case_timeouts(tree):
-    """Top-level cases whose log ends without a verdict, as the list's own time limit leaves them."""
-    stale = []
-    for build in ("tb_large", "tb_small"):
-        logs = os.path.join(tree, "build", build, "logs")
-        if not os.path.isdir(logs):
-            continue
-        for name in sorted(os.listdir(logs)):
-            if not name.endswith(".log"):
-                continue
-            with open(os.path.join(logs, name), errors="replace") as handle:
-                text = handle.read().rstrip().split("\n")
-            if not text or not text[-1].startswith(("PASS", "FAIL")):
-                stale.append("%s/%s" % (build, name))
-    return stale
+def case_verdict(log):
+    """Verdict of one top-level case from its log: killed, survived or None, and the line."""
+    with open(log, errors="replace") as handle:
+        text = handle.read().rstrip().split("\n")
+    if text[-1].startswith("PASS "):
+        return "survived", text[-1]
+    first = next((line for line in text if line.startswith("ERROR ")), None)
+    if text[-1].startswith("FAIL "):
+        return "killed", first or text[-1]
+
+    # An assertion stops the model before the case prints its verdict
+    fired = next((line for line in text if "Assertion failed" in line), None)
+    if fired:
+        return "killed", fired.strip()
+    return None, text[-1]
+
+
+def run_case(tree, case, log, timeout):
+    build, name, seed = case.groups()
+    binary = os.path.join(tree, "build", "tb_" + build, "Vhy_tbr_top")
+    args = [binary] + TOP_RUN + ["+verilator+seed+" + seed, "+test=" + name, "+seed=" + seed]
+    with open(log, "w"):
+        pass
+    _, timed_out, _ = run_process(args, tree, log, timeout)
+    if timed_out:
+        return "timeout", "case ran past %d s" % timeout
+    return case_verdict(log)
+
+
+def run_equiv(row, tree, base, timeout):
+    """Prove the mutant module equivalent to the original with eqy, by induction per partition."""
+    module = os.path.basename(row["file"])[:-len(".sv")]
+    with open(os.path.join(ROOT, "rtl", "hy_files.f")) as handle:
+        files = [text.strip() for text in handle if text.strip().endswith(".sv")]
+
+    # The modules that the faulted one instantiates are black boxes first,
+    # matched by instance, so the proof covers the faulted module's own logic
+    # with the outputs of its children free. A box whose ports eqy resized
+    # would cut connections, so the proof is then run on the whole subtree.
+    with open(os.path.join(ROOT, row["file"])) as handle:
+        children = sorted(set(INSTANCE.findall(handle.read())) - {module})
+    log = os.path.join(base, "eqy.log")
+    for boxes in ([children, []] if children else [[]]):
+        def design(root):
+            return "read_slang --top %s %s %s\nprep -top %s\n" % (
+                module, " ".join("--blackboxed-module " + name for name in boxes),
+                " ".join(os.path.join(root, name) for name in files), module)
+
+        config = os.path.join(base, row["id"] + ".eqy")
+        with open(config, "w") as handle:
+            handle.write("[gold]\n%s\n[gate]\n%s\n[strategy sat]\nuse sat\ndepth 5\n" % (
+                design(ROOT), design(tree)))
+        _, timed_out, _ = run_process(["eqy", "-f", "-j", "1", "-d", os.path.join(base, "eqy"),
+                                       config], base, log, timeout)
+        with open(log, errors="replace") as handle:
+            text = handle.read()
+        if timed_out:
+            return "timeout", "eqy ran past %d s" % timeout
+        if "Resizing cell port" not in text:
+            break
+    else:
+        return "error", "eqy resized a black box port, see %s" % os.path.relpath(log, ROOT)
+
+    where = "%s%s" % (module, " with %s as black boxes" % ", ".join(boxes) if boxes else "")
+    if "DONE (PASS, rc=0)" in text and "Successfully proved designs equivalent" in text:
+        return "equivalent", "eqy proved %s equivalent, see %s" % (where, os.path.relpath(log, ROOT))
+    if "DONE (FAIL" in text:
+        return "not-equivalent", "eqy found a difference in %s, see %s" % (
+            where, os.path.relpath(log, ROOT))
+    return "error", "eqy gave no verdict, see %s" % os.path.relpath(log, ROOT)
 
 
 def run_row(row, args):
@@ -142,33 +243,69 @@ def run_row(row, args):
     moved = "" if where == int(row["line"]) else "at line %d, " % where
     if args.dry_run:
         return done("applied", moved + "not run")
+    if row["status"] == "waived":
+        return done("waived", "not run, see the waivers in doc/mutants.rst")
+    if row["test"] == "eqy":
+        return done(*run_equiv(row, tree, base, args.timeout))
+    case = TOP_CASE.match(row["test"])
+    if not case and not row["test"].startswith("test-"):
+        return done("error", "test column names no case or unit target")
 
     # Build first, so a fault that does not compile is never read as a kill
-    code, timed_out, _ = run_make(tree, "mutant-build-" + row["test"],
-                                  os.path.join(base, "build.log"), args.timeout, args.make_jobs)
+    goal = "mutant-build-" + (case.group(1) if case else row["test"])
+    code, timed_out, _ = run_make(tree, goal, os.path.join(base, "build.log"), args.timeout, 1)
     if timed_out:
         return done("timeout", "build ran past %d s" % args.timeout)
     if code != 0:
         return done("build-error", "see %s" % os.path.relpath(os.path.join(base, "build.log"), ROOT))
 
     log = os.path.join(base, "test.log")
-    code, timed_out, _ = run_make(tree, row["test"], log, args.timeout, args.make_jobs,
-                                  stop_on_fail=row["test"] not in TOP_TESTS)
-    if timed_out:
-        return done("timeout", "test ran past %d s" % args.timeout)
-    if code == 0:
+    if case:
+        verdict, line = run_case(tree, case, log, args.case_timeout)
+        if verdict is None:
+            return done("error", "case ended without a verdict, last line: %s" % line)
+        if verdict == "timeout":
+            return done("timeout", line)
+        first_fail = line
+    else:
+        code, timed_out, _ = run_make(tree, row["test"], log, args.timeout, 1,
+                                      stop_on_fail=True)
+        if timed_out:
+            return done("timeout", "test ran past %d s" % args.timeout)
+        if code == 0:
+            verdict = "survived"
+        else:
+            first_fail = failed_line(log)
+            if first_fail is None:
+                return done("error", "%s stopped without a FAIL line, see %s" % (
+                    row["test"], os.path.relpath(log, ROOT)))
+            verdict = "killed"
+    if verdict == "survived":
         return done("survived", moved + "%s passed" % row["test"])
-    if row["test"] in TOP_TESTS:
-        hung = top_case_timeouts(tree)
-        if hung:
-            return done("timeout", "no verdict in " + ", ".join(hung))
-    first_fail = failed_line(log)
-    if first_fail is None:
-        return done("error", "%s stopped without a FAIL line, see %s" % (
-            row["test"], os.path.relpath(log, ROOT)))
     if not args.keep:
         shutil.rmtree(os.path.join(tree, "build"), ignore_errors=True)
     return done("killed", moved + "%s, see %s" % (first_fail, os.path.relpath(log, ROOT)))
+
+
+def run_baseline(build, args):
+    """Build the unchanged design with the mutant flags; its objects fill the cache."""
+    base = os.path.join(OUT, "base_" + build)
+    os.makedirs(base, exist_ok=True)
+    tree, _ = make_tree(None, base)
+    code, timed_out, _ = run_make(tree, "mutant-build-" + build, os.path.join(base, "build.log"),
+                                  args.timeout, args.make_jobs)
+    if timed_out or code != 0:
+        return None, "baseline %s build failed, see %s" % (
+            build, os.path.relpath(os.path.join(base, "build.log"), ROOT))
+    return tree, None
+
+
+def check_baseline(tree, case, args):
+    """A case kills nothing unless it passes on the unchanged design."""
+    build, name, seed = case.groups()
+    log = os.path.join(OUT, "base_" + build, "%s_%s.log" % (name, seed))
+    verdict, line = run_case(tree, case, log, args.case_timeout)
+    return verdict == "survived", line
 
 
 # ----------------------------------------------------------------------------
@@ -195,7 +332,8 @@ def merge_results(results):
 
 def record(table, results):
     """Write killed and survived results into the status column of the table."""
-    verdicts = {r["id"]: r["result"] for r in results if r["result"] in ("killed", "survived")}
+    verdicts = {r["id"]: r["result"] for r in results
+                if r["result"] in ("killed", "survived", "equivalent")}
     with open(table) as handle:
         lines = handle.read().split("\n")
     for k, text in enumerate(lines):
@@ -213,14 +351,21 @@ def main():
     parser.add_argument("--units", nargs="*", default=[], help="run every row of these units")
     parser.add_argument("--table", default=os.path.join(ROOT, "dv", "mutants", "mutants.tsv"))
     parser.add_argument("--jobs", type=int, default=2, help="mutants run at once")
-    parser.add_argument("--make-jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--make-jobs", type=int, default=os.cpu_count() or 1,
+                        help="jobs of a baseline build")
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock limit per make run, s")
+    parser.add_argument("--case-timeout", type=int, default=600,
+                        help="wall-clock limit per top-level case, s")
     parser.add_argument("--dry-run", action="store_true", help="apply the faults, run nothing")
     parser.add_argument("--keep", action="store_true", help="keep the build of killed mutants")
     parser.add_argument("--record", action="store_true", help="write verdicts into the table")
     args = parser.parse_args()
 
     table = read_table(args.table)
+    waived = [r["id"] for r in table if r["status"] == "waived"]
+    if len(waived) > 2:
+        raise SystemExit("run.py: %d rows are waived (%s), at most two may be" % (
+            len(waived), ", ".join(waived)))
     rows = [r for r in table if r["id"] in args.ids or r["unit"] in args.units]
     unknown = set(args.ids) - {r["id"] for r in table}
     if unknown:
@@ -228,8 +373,27 @@ def main():
     if not rows:
         raise SystemExit("run.py: no rows selected")
 
+    cases = {r["test"]: TOP_CASE.match(r["test"]) for r in rows if TOP_CASE.match(r["test"])}
+    builds = sorted({case.group(1) for case in cases.values()})
+    baselines = {}
+    if builds and not args.dry_run:
+        with ThreadPoolExecutor(max_workers=len(builds)) as pool:
+            for build, (tree, problem) in zip(builds, pool.map(lambda b: run_baseline(b, args), builds)):
+                if problem:
+                    raise SystemExit("run.py: " + problem)
+                baselines[build] = tree
+
+    # Proofs and watchdog kills take longest, so they start first
+    rows.sort(key=lambda r: (r["test"] != "eqy", r["id"]))
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        checks = {test: pool.submit(check_baseline, baselines[case.group(1)], case, args)
+                  for test, case in cases.items() if not args.dry_run}
         results = list(pool.map(lambda row: run_row(row, args), rows))
+        for result in results:
+            passed, line = checks[result["test"]].result() if result["test"] in checks else (True, "")
+            if result["result"] == "killed" and not passed:
+                result["result"] = "error"
+                result["detail"] = "the case fails on the unchanged design: %s" % line
 
     for result in results:
         print("%-4s %-18s %-18s %-12s %5s s  %s" % (result["id"], result["unit"], result["test"],
@@ -240,8 +404,8 @@ def main():
     if args.record:
         record(args.table, results)
 
-    expected = "applied" if args.dry_run else "killed"
-    return 0 if all(r["result"] == expected for r in results) else 1
+    expected = ("applied",) if args.dry_run else ("killed", "equivalent", "waived")
+    return 0 if all(r["result"] in expected for r in results) else 1
 
 
 if __name__ == "__main__":

@@ -5,7 +5,8 @@
 TB_DIR      := dv/tb
 TB_CASES    := dv/tests/cases
 TB_SRCS     := $(addprefix $(TB_DIR)/,tb_main.cpp tb_tests.cpp tb_measure.cpp tb_frame.cpp \
-               tb_harness.cpp tb_axi_mem.cpp tb_shader.cpp tb_stream.cpp tb_util.cpp tb_review.cpp) \
+               tb_harness.cpp tb_axi_mem.cpp tb_shader.cpp tb_stream.cpp tb_util.cpp tb_review.cpp \
+               tb_directed.cpp) \
                dv/ref/hy_ref.cpp
 TB_HDRS     := $(wildcard $(TB_DIR)/*.h) dv/ref/hy_ref.h
 TB_RTL      := $(shell grep "\.sv$$" rtl/hy_files.f 2>/dev/null)

@@ -8,6 +8,7 @@
 #include <cstring>
 #include <memory>
 #include <string>
+#include <vector>
 
 #include "tb_tests.h"
 #include "verilated.h"
@@ -24,14 +25,21 @@ const char* plus_argument(int argc, char** argv, const char* name) {
   return nullptr;
 }
 
+std::vector<TestEntry> registry() {
+  std::vector<TestEntry> list = tests();
+  for (const TestEntry& entry : directed_tests()) list.push_back(entry);
+  return list;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
 
+  const std::vector<TestEntry> all = registry();
   if (plus_argument(argc, argv, "+list")) {
-    for (const TestEntry& entry : tests()) {
+    for (const TestEntry& entry : all) {
       printf("%s%s\n", entry.name, entry.measurement ? " (measurement)" : "");
     }
     return 0;
@@ -49,7 +57,7 @@ int main(int argc, char** argv) {
   }
 
   const TestEntry* chosen = nullptr;
-  for (const TestEntry& entry : tests()) {
+  for (const TestEntry& entry : all) {
     if (std::string(entry.name) == name) chosen = &entry;
   }
   if (!chosen) {

@@ -34,6 +34,9 @@ extern std::string frame_files;
 // Directed cases of the design review record
 const std::vector<TestEntry>& review_tests();
 
+// Directed cases for planted faults
+const std::vector<TestEntry>& directed_tests();
+
 // ============================================================================
 // Shared generators
 // ============================================================================
