@@ -45,6 +45,10 @@ mutant-build-small: $(BUILD)/tb_small/Vhy_tbr_top
 ifdef MUTANT_CACHE
 TB_VFLAGS += --output-groups 0 -fno-inline -fno-dfg \
              -MAKEFLAGS "OBJCACHE=ccache OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+# Unit rows share the Verilator runtime and testbench objects
+LM_VFLAGS += -MAKEFLAGS "OBJCACHE=ccache"
+QO_VFLAGS += -MAKEFLAGS "OBJCACHE=ccache"
 export CCACHE_DIR     := $(MUTANT_CACHE)
 export CCACHE_BASEDIR := $(abspath .)
 export CCACHE_NOHASHDIR := 1

@@ -17,7 +17,7 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
 sys.path.insert(0, HERE)
 sys.dont_write_bytecode = True
-from draw import COLUMNS, read_table  # noqa: E402
+from draw import COLUMNS, lvalue, read_table  # noqa: E402
 
 OUT = os.path.join(ROOT, "build", "mutants")
 RESULTS = os.path.join(OUT, "results.tsv")
@@ -197,6 +197,14 @@ def run_equiv(row, tree, base, timeout):
     # would cut connections, so the proof is then run on the whole subtree.
     with open(os.path.join(ROOT, row["file"])) as handle:
         children = sorted(set(INSTANCE.findall(handle.read())) - {module})
+    # The net that the faulted line assigns may differ while everything it
+    # drives agrees, so it is not matched and joins the logic it drives
+    target = lvalue(row["old"])
+    unmatched = ""
+    if target:
+        name = re.match(r"[A-Za-z_][A-Za-z0-9_]*", row["old"][target[0]:target[1]]).group(0)
+        unmatched = "[match %s]\ngold-nomatch %s*\ngate-nomatch %s*\n\n" % (module, name, name)
+
     log = os.path.join(base, "eqy.log")
     for boxes in ([children, []] if children else [[]]):
         def design(root):
@@ -206,8 +214,8 @@ def run_equiv(row, tree, base, timeout):
 
         config = os.path.join(base, row["id"] + ".eqy")
         with open(config, "w") as handle:
-            handle.write("[gold]\n%s\n[gate]\n%s\n[strategy sat]\nuse sat\ndepth 5\n" % (
-                design(ROOT), design(tree)))
+            handle.write("[gold]\n%s\n[gate]\n%s\n%s[strategy sat]\nuse sat\ndepth 5\n" % (
+                design(ROOT), design(tree), unmatched))
         _, timed_out, _ = run_process(["eqy", "-f", "-j", "1", "-d", os.path.join(base, "eqy"),
                                        config], base, log, timeout)
         with open(log, errors="replace") as handle:
@@ -383,8 +391,8 @@ def main():
                     raise SystemExit("run.py: " + problem)
                 baselines[build] = tree
 
-    # Proofs and watchdog kills take longest, so they start first
-    rows.sort(key=lambda r: (r["test"] != "eqy", r["id"]))
+    # Proofs and unit rows take longest, so they start first
+    rows.sort(key=lambda r: (r["test"] != "eqy", not r["test"].startswith("test-"), r["id"]))
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         checks = {test: pool.submit(check_baseline, baselines[case.group(1)], case, args)
                   for test, case in cases.items() if not args.dry_run}
