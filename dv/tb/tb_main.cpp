@@ -8,7 +8,6 @@
 #include <cstring>
 #include <memory>
 #include <string>
-#include <vector>
 
 #include "tb_tests.h"
 #include "verilated.h"
@@ -25,10 +24,12 @@ const char* plus_argument(int argc, char** argv, const char* name) {
   return nullptr;
 }
 
-std::vector<TestEntry> registry() {
-  std::vector<TestEntry> list = tests();
-  for (const TestEntry& entry : directed_tests()) list.push_back(entry);
-  return list;
+std::vector<TestEntry> every_test() {
+  std::vector<TestEntry> joined = tests();
+  for (const auto* more : {&random_tests(), &measure_tests(), &directed_tests()}) {
+    joined.insert(joined.end(), more->begin(), more->end());
+  }
+  return joined;
 }
 
 }  // namespace
@@ -37,9 +38,8 @@ int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
 
-  const std::vector<TestEntry> all = registry();
   if (plus_argument(argc, argv, "+list")) {
-    for (const TestEntry& entry : all) {
+    for (const TestEntry& entry : every_test()) {
       printf("%s%s\n", entry.name, entry.measurement ? " (measurement)" : "");
     }
     return 0;
@@ -56,8 +56,9 @@ int main(int argc, char** argv) {
     return 2;
   }
 
-  const TestEntry* chosen = nullptr;
-  for (const TestEntry& entry : all) {
+  const TestEntry*       chosen = nullptr;
+  std::vector<TestEntry> entries = every_test();
+  for (const TestEntry& entry : entries) {
     if (std::string(entry.name) == name) chosen = &entry;
   }
   if (!chosen) {
