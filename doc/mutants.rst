@@ -156,7 +156,9 @@ baseline build through ``ccache``, kept in ``build/mutants/ccache``. The
 model is built with ``-fno-inline -fno-dfg --output-groups 0``, so that every
 module has its own C++ files and a one-line fault changes only the files of
 its module, and at ``-O0``. A mutant build then runs Verilator and compiles
-two to six files. Wall-clock limits are 1,800 s per build and 600 s per case.
+only the faulted module's files. Unit rows share the Verilator runtime and
+testbench objects the same way. Wall-clock limits are 1,800 s per build and
+600 s per case.
 
 The verdicts are listed in the following table and collected in
 ``build/mutants/results.tsv``.
@@ -187,10 +189,10 @@ tests written for survivors are in ``dv/tb/tb_directed.cpp`` and run in
 Continuous integration
 ======================
 
-``make mutants`` runs the rows of the units named in ``MUTANT_UNITS``,
-``NPROC`` rows at a time, and fails unless every one of them is killed,
-proved equivalent or waived. ``make mutants-check`` applies every row without
-running it, to find rows whose line has changed.
+``make mutants`` runs every row of the table, ``NPROC`` rows at a time, and
+fails unless every row is killed, proved equivalent or waived. ``make
+mutants-check`` applies every row without running it, to find rows whose
+line has changed.
 
 Results
 =======
@@ -282,9 +284,10 @@ M05    The fault changes the reset value of the tile scheduler's list state. A
        data that only an allocated slot can have in flight, so the reset value
        is never read. eqy sees two different reset values of one register.
 M13    The fault changes ``<`` to ``<=`` in the column offset of the binner's
-       stage 7. The two differ only when ``sdy7_r`` is zero, and then the
-       offset is ``sdy48_7_r`` against ``-sdy48_7_r``. Both pipeline
-       registers are loaded under the same enable from ``sdy`` and ``48 *
-       sdy``, so ``sdy48_7_r`` is zero whenever ``sdy7_r`` is, and the results
-       are equal. eqy treats the two registers as free inputs.
+       stage 7 (``hy_binner_desc``). The two differ only when ``sdy7_r`` is
+       zero, and then the offset is ``sdy48_7_r`` against ``-sdy48_7_r``.
+       Both registers are loaded under the same enable from the setup's
+       ``sdy`` and ``48 * sdy``, so ``sdy48_7_r`` is zero whenever
+       ``sdy7_r`` is, and the results are equal. eqy treats the two
+       registers as free inputs.
 =====  ========================================================================

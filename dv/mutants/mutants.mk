@@ -8,8 +8,7 @@ HY_MUTANTS_MK := 1
 MUTANT_DIR   := dv/mutants
 MUTANT_TABLE := $(MUTANT_DIR)/mutants.tsv
 MUTANT_JOBS  ?= $(NPROC)
-MUTANT_ALL   := $(shell awk -F'\t' '!/^\#/ && $$1 != "id" {print $$4}' $(MUTANT_TABLE) | sort -u)
-MUTANT_UNITS := list_manager quad_order
+MUTANT_UNITS := $(shell awk -F'\t' '!/^\#/ && $$1 != "id" {print $$4}' $(MUTANT_TABLE) | sort -u)
 
 .PHONY: mutants mutants-check mutant-build-test-list-manager mutant-build-test-quad-order \
         mutant-build-large mutant-build-small
@@ -22,7 +21,7 @@ mutants:
 
 # Every row still applies to the current RTL
 mutants-check:
-	python3 $(MUTANT_DIR)/run.py --table $(MUTANT_TABLE) --dry-run --units $(MUTANT_ALL)
+	python3 $(MUTANT_DIR)/run.py --table $(MUTANT_TABLE) --dry-run --units $(MUTANT_UNITS)
 
 # ----------------------------------------------------------------------------
 # Build goals

@@ -100,6 +100,41 @@ bool directed_edge_samples(TestContext& test) {
   return run_frames(test, {frame});
 }
 
+// Triangles whose bounding box starts just after the last sample column of
+// one tile and ends just before the first sample column of a later one, so
+// both outer candidate columns miss and only the columns between hold work
+bool directed_box_gaps(TestContext& test) {
+  Random&       random = test.harness.random;
+  const int     T      = build().tile_px;
+  hy_ref::Frame frame  = default_frame(6 * T, 3 * T, 0);
+  const double  inside = 0.1;
+
+  for (int index = 0; index < 12; index++) {
+    int    first = 1 + random.below(3);
+    int    last  = first + 1 + random.below(5 - first);
+    double x0    = first * T - inside;
+    double x1    = last * T + inside;
+    double y0    = random.real() * 2 * T;
+    double y1    = y0 + 2 + random.real() * (3 * T - y0 - 2);
+    double apex  = x0 + random.real() * (x1 - x0);
+    if (index & 1) {
+      frame.beats.push_back(triangle(x0, y0, 0x400000, x1, y0, 0x400000, apex, y1, 0x400000, 0));
+    } else {
+      frame.beats.push_back(triangle(apex, y0, 0x400000, x1, y1, 0x400000, x0, y1, 0x400000, 0));
+    }
+  }
+  close_packet(frame);
+
+  hy_ref::Frame bare = default_frame(6 * T, 3 * T, 0);
+  close_packet(bare);
+  if (hy_ref::run_frame(build().reference, frame).color ==
+      hy_ref::run_frame(build().reference, bare).color) {
+    Log::error("directed", "the model draws none of the triangles");
+    return false;
+  }
+  return run_frames(test, {frame});
+}
+
 }  // namespace
 
 // ============================================================================
@@ -110,6 +145,7 @@ const std::vector<TestEntry>& directed_tests() {
   static const std::vector<TestEntry> list = {
       {"directed_apb_unaligned", directed_apb_unaligned, false},
       {"directed_edge_samples", directed_edge_samples, false},
+      {"directed_box_gaps", directed_box_gaps, false},
   };
   return list;
 }
