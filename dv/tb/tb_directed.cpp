@@ -58,6 +58,18 @@ bool directed_apb_unaligned(TestContext& test) {
 // Small triangles
 // ============================================================================
 
+// The model must draw some of the frame's triangles, or the case shows nothing
+bool model_draws(const hy_ref::Frame& frame, const char* what) {
+  hy_ref::Frame bare = default_frame(frame.desc.width, frame.desc.height, 0);
+  close_packet(bare);
+  if (hy_ref::run_frame(build().reference, frame).color !=
+      hy_ref::run_frame(build().reference, bare).color) {
+    return true;
+  }
+  Log::error("directed", format("the model draws none of the %s", what));
+  return false;
+}
+
 // Slivers whose one sample lies exactly on an edge, on every side and in both
 // windings, so the top-left rule alone decides whether a small triangle is
 // listed and drawn
@@ -89,15 +101,7 @@ bool directed_edge_samples(TestContext& test) {
   }
   close_packet(frame);
 
-  // The model must draw some slivers, or the case shows nothing
-  hy_ref::Frame bare = default_frame(96, 64, 0);
-  close_packet(bare);
-  if (hy_ref::run_frame(build().reference, frame).color ==
-      hy_ref::run_frame(build().reference, bare).color) {
-    Log::error("directed", "the model draws none of the slivers");
-    return false;
-  }
-  return run_frames(test, {frame});
+  return model_draws(frame, "slivers") && run_frames(test, {frame});
 }
 
 // Triangles whose bounding box starts just after the last sample column of
@@ -125,14 +129,7 @@ bool directed_box_gaps(TestContext& test) {
   }
   close_packet(frame);
 
-  hy_ref::Frame bare = default_frame(6 * T, 3 * T, 0);
-  close_packet(bare);
-  if (hy_ref::run_frame(build().reference, frame).color ==
-      hy_ref::run_frame(build().reference, bare).color) {
-    Log::error("directed", "the model draws none of the triangles");
-    return false;
-  }
-  return run_frames(test, {frame});
+  return model_draws(frame, "triangles") && run_frames(test, {frame});
 }
 
 }  // namespace
