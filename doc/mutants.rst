@@ -72,7 +72,8 @@ if its mutant does not build or its line is gone. A later draw (``draw.py
 --add --seed <new seed> --count <n>``) appends rows with ids above the highest
 one in the table. It never draws a line that the table holds, by number or by
 text, and it tops up the class that is short, so the table stays half control.
-Its seed is recorded in the comment line above its rows.
+Rows already in the table count toward the limit of four per unit. The seed
+of a later draw is recorded in the comment line above its rows.
 
 Fault operators
 ===============
@@ -197,74 +198,85 @@ line has changed.
 Results
 =======
 
-The results below were produced by ``make NPROC=3 mutants`` with every unit
-in ``MUTANT_UNITS``, on a clean clone of the design as it stood before the
-merge described at the end of this section. Row M20 was run again by
-``dv/mutants/run.py M20`` after the unmatched target net was added to the
-eqy setup, because the first run compared ``slot_free`` itself and reported a
-difference. M31 replaces M28, whose line a fix removed, and was drawn with
-the seed ``hylia-tbr-mutants-2``.
+The results below were produced by ``make NPROC=3 mutants`` on a clean
+clone of the design with the binner's sample window, the split control and
+list manager units and the ordering, partial-render and error tests in
+place. Every row applies to that design. Two rows have left the table and
+two were drawn in their place, as listed in the following table.
+
+=====  ===========================================================  =====================
+Row    Change                                                       Seed of the draw
+=====  ===========================================================  =====================
+M28    left, a fix removed its line                                 ``hylia-tbr-mutants-1``
+M31    drawn in place of M28 (control class)                        ``hylia-tbr-mutants-2``
+M21    left, the 4x4-pixel sample window replaced its 2x2 test      ``hylia-tbr-mutants-1``
+M32    drawn in place of M21 (datapath class)                       ``hylia-tbr-mutants-3``
+=====  ===========================================================  =====================
 
 The result of every row is given in the following table. A case name is the
 build, the top-level test and its seed.
 
-===  =================  ========  ==================================  ==============  ====================
-Row  Unit               Class     Case                                Result          Caught by
-===  =================  ========  ==================================  ==============  ====================
-M01  control            datapath  ``large directed_apb_unaligned 1``  killed          APB response check
-M02  axi arbiter        control   ``eqy``                             equivalent      eqy
-M03  binner             datapath  ``large random 7``                  killed          image or list check
-M04  list manager       control   ``make test-list-manager``          killed          unit testbench check
+===  =================  ========  ==================================  ==========  ====================
+Row  Unit               Class     Case                                Result      Caught by
+===  =================  ========  ==================================  ==========  ====================
+M01  control            datapath  ``large directed_apb_unaligned 1``  killed      APB response check
+M02  axi arbiter        control   ``eqy``                             equivalent  eqy
+M03  binner             datapath  ``large random 7``                  killed      image or list check
+M04  list manager       control   ``make test-list-manager``          killed      unit testbench check
 M05  tile scheduler     datapath  -                                   waived
-M06  setup              datapath  ``large random 7``                  killed          image or list check
-M07  raster             datapath  ``large single 1``                  killed          assertion
-M08  quad order         datapath  ``make test-quad-order``            killed          unit testbench check
-M09  depth stencil      datapath  ``large review_dr5 1``              killed          image or list check
-M10  blend              control   ``large blend_rgba8 1``             killed          assertion
-M11  resolve writeback  control   ``large exhaustion 1``              killed          watchdog
-M12  resolve writeback  datapath  ``large single 1``                  killed          assertion
+M06  setup              datapath  ``large random 7``                  killed      image or list check
+M07  raster             datapath  ``large single 1``                  killed      assertion
+M08  quad order         datapath  ``make test-quad-order``            killed      unit testbench check
+M09  depth stencil      datapath  ``large review_dr5 1``              killed      image or list check
+M10  blend              control   ``large blend_rgba8 1``             killed      assertion
+M11  resolve writeback  control   ``large exhaustion 1``              killed      watchdog
+M12  resolve writeback  datapath  ``large single 1``                  killed      assertion
 M13  binner             datapath  -                                   waived
-M14  tile scheduler     control   ``large single 1``                  killed          image or list check
-M15  blend              control   ``large single 1``                  killed          assertion
-M16  resolve writeback  datapath  ``large borders 1``                 killed          image or list check
-M17  binner             datapath  -                                   survived
-M18  blend              datapath  ``eqy``                             equivalent      eqy
-M19  tile scheduler     control   ``large degenerate 1``              killed          image or list check
-M20  control            control   ``eqy``                             not-equivalent
-M21  binner             datapath  ``large directed_edge_samples 1``   killed          image or list check
-M22  list manager       control   ``make test-list-manager``          killed          unit testbench check
-M23  control            datapath  ``large exhaustion 1``              killed          watchdog
-M24  axi arbiter        control   ``large single 1``                  killed          assertion
-M25  list manager       datapath  ``make test-list-manager``          killed          unit testbench check
-M26  resolve writeback  control   ``large single 1``                  killed          assertion
-M27  list manager       control   ``make test-list-manager``          killed          unit testbench check
-M29  raster             control   ``large single 1``                  killed          assertion
-M30  control            control   ``large single 1``                  killed          watchdog
-M31  tile scheduler     control   ``large single 1``                  killed          assertion
-===  =================  ========  ==================================  ==============  ====================
-Of the 30 rows, 25 are killed, 3 are proved equivalent and 2 are waived. M17
-survived the ten cases it was run against (``single 1``, ``random 1``, ``2``,
-``4`` and ``7``, ``reset 0``, ``1`` and ``2``, ``degenerate 1`` and
-``exhaustion 1``, large build), and ``review_dr7 1`` ran past a 400 s limit
-on it. Its fault sets the binner's ``sent_r`` to one at reset. The register
-is read only for a window that does not start a triangle, and after reset
-the first window always starts one, so the reset value is never read. This
-cannot be shown with eqy for the same reason as M05, and a third waiver is
-not allowed, so ``make mutants`` fails on M17 until it is resolved.
+M14  tile scheduler     control   ``large single 1``                  killed      image or list check
+M15  blend              control   ``large single 1``                  killed      assertion
+M16  resolve writeback  datapath  ``large borders 1``                 killed      image or list check
+M17  binner             datapath  -                                   no case
+M18  blend              datapath  ``eqy``                             equivalent  eqy
+M19  tile scheduler     control   ``large degenerate 1``              killed      image or list check
+M20  control            control   ``eqy``                             equivalent  eqy
+M22  list manager       control   ``make test-list-manager``          killed      unit testbench check
+M23  control            datapath  ``large exhaustion 1``              killed      watchdog
+M24  axi arbiter        control   ``large single 1``                  killed      assertion
+M25  list manager       datapath  ``make test-list-manager``          killed      unit testbench check
+M26  resolve writeback  control   ``large single 1``                  killed      assertion
+M27  list manager       control   ``make test-list-manager``          killed      unit testbench check
+M29  raster             control   ``large single 1``                  killed      assertion
+M30  control            control   ``large single 1``                  killed      watchdog
+M31  tile scheduler     control   ``large single 1``                  killed      assertion
+M32  binner             datapath  ``large directed_box_gaps 1``       killed      image or list check
+===  =================  ========  ==================================  ==========  ====================
 
-The run time is given in the following table. The machine is shared, and the
-run had about four times as many runnable processes as cores, so the run on
-8 free cores was not measured. The CPU time divided by 8 is the figure that
-such a run approaches.
+Of the 30 rows, 24 are killed, 3 are proved equivalent, 2 are waived and 1
+is open. M17 has no case, so ``make mutants`` reports it as an error and
+fails until it is resolved. Its fault sets the binner's ``sent_r`` to one at
+reset. The register is read only for a window that does not start a
+triangle, and after reset the first window always starts one, so the reset
+value is never read. This cannot be shown with eqy for the same reason as
+M05, and a third waiver is not allowed. M17 survived the ten cases it was
+run against before the binner's sample window was merged (``single 1``,
+``random 1``, ``2``, ``4`` and ``7``, ``reset 0``, ``1`` and ``2``,
+``degenerate 1`` and ``exhaustion 1``, large build), and ``review_dr7 1``
+ran past a 400 s limit on it. It has not been run against the cases added
+since.
+
+The run time is given in the following table. The machine was shared, with
+about ten runnable processes on 8 cores during the run, so a run on 8 free
+cores was not measured. The CPU time divided by 8 is the least such a run
+can take, and the unit rows (about 300 s each at one job) and the eqy proofs
+set how close it comes.
 
 =================================  ===============  ===========================
 Figure                             Value            Measured by
 =================================  ===============  ===========================
-Wall time, ``NPROC=3``, shared     25 min 14 s      ``make mutants``
-CPU time, user and system          2,990 s          ``make mutants``
-CPU time over 8 cores              6 min 14 s       computed
+Wall time, ``NPROC=3``, shared     18 min 57 s      ``make mutants``
+CPU time, user and system          3,186 s          ``make mutants``
+CPU time over 8 cores              6 min 38 s       computed
 =================================  ===============  ===========================
-
 
 Waivers
 =======
@@ -272,8 +284,8 @@ Waivers
 Two rows are waived. Each is equivalent in the design by an argument that
 reaches outside the faulted module, which eqy cannot take in, because eqy
 matches registers and proves every partition by induction on its own. M05
-survived the 47 listed cases it was run against in the large build. M13 was
-not run against any case.
+survived the 47 listed cases it was run against in the large build, before
+the tests added by the merge. M13 was not run against any case.
 
 =====  ========================================================================
 Row    Reason
