@@ -10,9 +10,11 @@ VERILATOR  ?= verilator
 SLANG      ?= slang
 YOSYS      ?= yosys
 
+VERIBLE    ?= verible-verilog-format
 VLT_FLAGS  := --lint-only -Wall --top-module hy_tbr_top rtl/hy_lint.vlt
+RTL_FILES  := $(wildcard rtl/*.sv rtl/macros/*.sv)
 
-.PHONY: all lint elab test model mutants clean $(addprefix lint-,$(BUILDS)) \
+.PHONY: all lint format-check elab test model mutants clean $(addprefix lint-,$(BUILDS)) \
         $(addprefix elab-,$(BUILDS))
 
 all: lint test elab mutants
@@ -21,7 +23,13 @@ all: lint test elab mutants
 # Lint
 # ----------------------------------------------------------------------------
 
-lint: $(addprefix lint-,$(BUILDS))
+lint: format-check $(addprefix lint-,$(BUILDS))
+
+# Every RTL file must be left unchanged by the formatter
+format-check:
+	@fail=0; for f in $(RTL_FILES); do \
+	  $(VERIBLE) --verify $$f > /dev/null 2>&1 || { echo "format: $$f differs from $(VERIBLE)"; fail=1; }; \
+	done; exit $$fail
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	$(VERILATOR) $(VLT_FLAGS) -f rtl/hy_$*.f

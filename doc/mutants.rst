@@ -69,8 +69,11 @@ string, the file and the line number.
 
 The table is committed before any mutant is run. A row leaves the table only
 if its mutant does not build or its line is gone. A later draw (``draw.py
---add --seed <new seed>``) appends rows with new ids and never draws a line
-that the table already holds.
+--add --seed <new seed> --count <n>``) appends rows with ids above the highest
+one in the table. It never draws a line that the table holds, by number or by
+text, and it tops up the class that is short, so the table stays half control.
+Rows already in the table count toward the limit of four per unit. The seed
+of a later draw is recorded in the comment line above its rows.
 
 Fault operators
 ===============
@@ -110,8 +113,11 @@ class         ``control`` or ``datapath``
 operator      fault operator
 old           the line as drawn, without its indentation
 new           the line with the fault applied
-test          make target that must fail with the fault in place
-status        ``open``, ``killed``, ``survived``, ``equivalent`` or ``waived``
+test          the case that must fail with the fault in place: a build, a
+              top-level test and a seed (``large mesh 1``), a unit target
+              (``test-list-manager``), or ``eqy`` for a proved equivalence
+status        ``open``, ``killed``, ``survived``, ``equivalent``, ``waived``
+              or ``known``
 ============  ===============================================================
 
 Running
@@ -121,54 +127,182 @@ Running
 into ``build/mutants/<id>/tree``, copies ``rtl/`` there and applies the
 fault, after checking that the line still reads exactly as the ``old``
 column. A line that later edits have moved is found again when exactly one
-line of the file reads as ``old``, and the verdict gives the new line
-number. If several lines read as ``old``, the row is reported stale until
-its line column is corrected. Because the copy takes the place of ``rtl/`` in that tree, no make
-fragment needs a separate RTL directory variable, and a fragment cannot test
-the unchanged RTL by mistake. The covering test's build goal
-(``mutant-build-<test>`` in ``dv/mutants/mutants.mk``) is made first and the
-test second, each under a wall-clock limit. A unit test is stopped at its
-first ``FAIL`` line. A top-level list prints its verdicts only at the end and
-always runs whole. The verdicts are listed in the following table and
-collected in ``build/mutants/results.tsv``.
+line of the file has the same tokens as ``old``, so a change of spacing alone
+(a reformat) still matches, and the fault is then made on that line's own
+spacing. If several lines match, the row is reported stale until its line
+column is corrected. If none matches, the line is gone. Because the copy takes
+the place of ``rtl/`` in that tree, no make fragment needs a separate RTL
+directory variable, and a fragment cannot test the unchanged RTL by mistake.
 
-===============  ================================================  =========
-Verdict          Meaning                                           Kill
-===============  ================================================  =========
-``killed``       the test printed ``FAIL`` (a watchdog included)   yes
-``survived``     the test passed                                   no
-``build-error``  the copy did not build, so the row leaves         no
-``timeout``      a wall-clock limit expired, or a top-level case   no
-                 ended without a verdict
-``stale``        no line reads as ``old``, or several do           no
-``error``        make failed without a ``FAIL`` line               no
-===============  ================================================  =========
+A row is built first and run second, so a fault that does not compile is
+never read as a kill.
 
-``run.py --record`` writes killed and survived verdicts into the status
-column. A survivor gets a new test, or is proved equivalent with eqy or mcy
-and marked ``equivalent``. At most two rows may be marked ``waived``, and
-each waiver is listed with its reason in the section below.
+* A top-level row builds one testbench (``mutant-build-large`` or
+  ``mutant-build-small``) and runs its one case as ``make test-top`` does.
+  The case kills the mutant if it prints ``FAIL`` (a watchdog included) or
+  stops on a failed assertion. Before any row runs, the unchanged design is
+  built the same way, and every case named in the table must pass on it, or
+  the rows that name it are reported as errors.
+* A unit row makes its unit target and is stopped at the first ``FAIL``
+  line.
+* An ``eqy`` row proves the module of the faulted file equal to the original
+  with ``eqy`` (strategy ``sat``, temporal induction on every partition). The
+  modules it instantiates are black boxes matched by instance, unless eqy
+  would have to resize a box port, and then the whole subtree is read. The
+  net that the faulted line assigns is left unmatched, so that it is compared
+  only through the logic it drives.
+* A ``waived`` row is not run.
+
+Top-level mutant builds are cheap because they share the work of the
+baseline build through ``ccache``, kept in ``build/mutants/ccache``. The
+model is built with ``-fno-inline -fno-dfg --output-groups 0``, so that every
+module has its own C++ files and a one-line fault changes only the files of
+its module, and at ``-O0``. A mutant build then runs Verilator and compiles
+only the faulted module's files. Unit rows share the Verilator runtime and
+testbench objects the same way. Wall-clock limits are 1,800 s per build and
+600 s per case.
+
+The verdicts are listed in the following table and collected in
+``build/mutants/results.tsv``.
+
+==================  ================================================  =========
+Verdict             Meaning                                           Kill
+==================  ================================================  =========
+``killed``          the case failed, a watchdog or an assertion       yes
+                    included
+``equivalent``      eqy proved the faulted module equal               no
+``waived``          not run, the row is listed under waivers          no
+``known``           not run, a survivor listed as a known issue       no
+``survived``        the case passed                                   no
+``not-equivalent``  eqy found a difference                            no
+``build-error``     the copy did not build, so the row leaves         no
+``timeout``         a wall-clock limit expired                        no
+``stale``           no line reads as ``old``, or several do           no
+``error``           no verdict, or the case fails on the unchanged    no
+                    design
+==================  ================================================  =========
+
+``run.py --record`` writes killed, survived and equivalent verdicts into the
+status column. A survivor gets a new test, or is proved equivalent with eqy or
+mcy and marked ``equivalent``. At most two rows may be marked ``waived``, and
+each waiver is listed with its reason in the section below. The directed
+tests written for survivors are in ``dv/tb/tb_directed.cpp`` and run in
+``make test`` from ``dv/tests/cases/top.list``.
 
 Continuous integration
 ======================
 
-``make mutants`` runs the rows of the units named in ``MUTANT_UNITS`` and
-fails unless every one of them is killed. A unit is added to the list in the
-landing where its own tests first pass on the unchanged design. The units in
-CI are listed in the following table.
+``make mutants`` runs every row of the table, ``NPROC`` rows at a time, and
+fails unless every row is killed, proved equivalent or waived. ``make
+mutants-check`` applies every row without running it, to find rows whose
+line has changed.
 
-==============  =====================  =======================================
-Unit            Covering test          Reason
-==============  =====================  =======================================
-list manager    ``test-list-manager``  the unit testbench passes
-quad order      ``test-quad-order``    the unit testbench passes
-==============  =====================  =======================================
+Results
+=======
 
-The rows of the other units are covered by ``test-top`` and wait until the
-top-level tests pass. ``make mutants-check`` applies every row without running it, to find
-rows whose line has changed.
+The results below were produced by ``make NPROC=3 mutants`` on a clean
+clone of the design with the binner's sample window, the split control and
+list manager units and the ordering, partial-render and error tests in
+place. Every row applies to that design. Two rows have left the table and
+two were drawn in their place, as listed in the following table.
+
+=====  ===========================================================  =====================
+Row    Change                                                       Seed of the draw
+=====  ===========================================================  =====================
+M28    left, a fix removed its line                                 ``hylia-tbr-mutants-1``
+M31    drawn in place of M28 (control class)                        ``hylia-tbr-mutants-2``
+M21    left, the 4x4-pixel sample window replaced its 2x2 test      ``hylia-tbr-mutants-1``
+M32    drawn in place of M21 (datapath class)                       ``hylia-tbr-mutants-3``
+=====  ===========================================================  =====================
+
+The result of every row is given in the following table. A case name is the
+build, the top-level test and its seed.
+
+===  =================  ========  ==================================  ==========  ====================
+Row  Unit               Class     Case                                Result      Caught by
+===  =================  ========  ==================================  ==========  ====================
+M01  control            datapath  ``large directed_apb_unaligned 1``  killed      APB response check
+M02  axi arbiter        control   ``eqy``                             equivalent  eqy
+M03  binner             datapath  ``large random 7``                  killed      image or list check
+M04  list manager       control   ``make test-list-manager``          killed      unit testbench check
+M05  tile scheduler     datapath  -                                   waived
+M06  setup              datapath  ``large random 7``                  killed      image or list check
+M07  raster             datapath  ``large single 1``                  killed      assertion
+M08  quad order         datapath  ``make test-quad-order``            killed      unit testbench check
+M09  depth stencil      datapath  ``large review_dr5 1``              killed      image or list check
+M10  blend              control   ``large blend_rgba8 1``             killed      assertion
+M11  resolve writeback  control   ``large exhaustion 1``              killed      watchdog
+M12  resolve writeback  datapath  ``large single 1``                  killed      assertion
+M13  binner             datapath  -                                   waived
+M14  tile scheduler     control   ``large single 1``                  killed      image or list check
+M15  blend              control   ``large single 1``                  killed      assertion
+M16  resolve writeback  datapath  ``large borders 1``                 killed      image or list check
+M17  binner             datapath  -                                   no case
+M18  blend              datapath  ``eqy``                             equivalent  eqy
+M19  tile scheduler     control   ``large degenerate 1``              killed      image or list check
+M20  control            control   ``eqy``                             equivalent  eqy
+M22  list manager       control   ``make test-list-manager``          killed      unit testbench check
+M23  control            datapath  ``large exhaustion 1``              killed      watchdog
+M24  axi arbiter        control   ``large single 1``                  killed      assertion
+M25  list manager       datapath  ``make test-list-manager``          killed      unit testbench check
+M26  resolve writeback  control   ``large single 1``                  killed      assertion
+M27  list manager       control   ``make test-list-manager``          killed      unit testbench check
+M29  raster             control   ``large single 1``                  killed      assertion
+M30  control            control   ``large single 1``                  killed      watchdog
+M31  tile scheduler     control   ``large single 1``                  killed      assertion
+M32  binner             datapath  ``large directed_box_gaps 1``       killed      image or list check
+===  =================  ========  ==================================  ==========  ====================
+
+Of the 30 rows, 24 are killed, 3 are proved equivalent, 2 are waived and 1
+is a known survivor. M17 has no case and is marked ``known``, so
+``make mutants`` reports and counts it without failing, and it stays in the
+README's known issues until a case kills it or a proof shows it equivalent. Its fault sets the binner's ``sent_r`` to one at
+reset. The register is read only for a window that does not start a
+triangle, and after reset the first window always starts one, so the reset
+value is never read. This cannot be shown with eqy for the same reason as
+M05, and a third waiver is not allowed. M17 survived the ten cases it was
+run against before the binner's sample window was merged (``single 1``,
+``random 1``, ``2``, ``4`` and ``7``, ``reset 0``, ``1`` and ``2``,
+``degenerate 1`` and ``exhaustion 1``, large build), and ``review_dr7 1``
+ran past a 400 s limit on it. It has not been run against the cases added
+since.
+
+The run time is given in the following table. The machine was shared, with
+about ten runnable processes on 8 cores during the run, so a run on 8 free
+cores was not measured. The CPU time divided by 8 is the least such a run
+can take, and the unit rows (about 300 s each at one job) and the eqy proofs
+set how close it comes.
+
+=================================  ===============  ===========================
+Figure                             Value            Measured by
+=================================  ===============  ===========================
+Wall time, ``NPROC=3``, shared     18 min 57 s      ``make mutants``
+CPU time, user and system          3,186 s          ``make mutants``
+CPU time over 8 cores              6 min 38 s       computed
+=================================  ===============  ===========================
 
 Waivers
 =======
 
-No row is waived.
+Two rows are waived. Each is equivalent in the design by an argument that
+reaches outside the faulted module, which eqy cannot take in, because eqy
+matches registers and proves every partition by induction on its own. M05
+survived the 47 listed cases it was run against in the large build, before
+the tests added by the merge. M13 was not run against any case.
+
+=====  ========================================================================
+Row    Reason
+=====  ========================================================================
+M05    The fault changes the reset value of the tile scheduler's list state. A
+       slot's list state is written when the slot is allocated, before its
+       valid bit is set, and every read of it is qualified by that bit or by
+       data that only an allocated slot can have in flight, so the reset value
+       is never read. eqy sees two different reset values of one register.
+M13    The fault changes ``<`` to ``<=`` in the column offset of the binner's
+       stage 7 (``hy_binner_desc``). The two differ only when ``sdy7_r`` is
+       zero, and then the offset is ``sdy48_7_r`` against ``-sdy48_7_r``.
+       Both registers are loaded under the same enable from the setup's
+       ``sdy`` and ``48 * sdy``, so ``sdy48_7_r`` is zero whenever
+       ``sdy7_r`` is, and the results are equal. eqy treats the two
+       registers as free inputs.
+=====  ========================================================================

@@ -646,14 +646,12 @@ module hy_axi_arbiter
 
   for (genvar c = 0; c < AXI_CLIENTS; c++) begin : g_formal_client
     property p_formal_rd_quota;
-      @(posedge i_clk) disable iff (!i_rst_n)
-        rd_count_r[c] <= RD_CNT_W'(RD_RESERVE[c] + RD_SHARED);
+      @(posedge i_clk) disable iff (!i_rst_n) rd_count_r[c] <= RD_CNT_W'(RD_RESERVE[c] + RD_SHARED);
     endproperty
     assert property (p_formal_rd_quota);
 
     property p_formal_wr_quota;
-      @(posedge i_clk) disable iff (!i_rst_n)
-        wr_count_r[c] <= WR_CNT_W'(WR_RESERVE[c] + WR_SHARED);
+      @(posedge i_clk) disable iff (!i_rst_n) wr_count_r[c] <= WR_CNT_W'(WR_RESERVE[c] + WR_SHARED);
     endproperty
     assert property (p_formal_wr_quota);
 
@@ -664,7 +662,9 @@ module hy_axi_arbiter
   end
 
   property p_formal_rready;
-    @(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) && i_axi_rvalid |-> o_axi_rready;
+    @(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) && i_axi_rvalid |-> o_axi_rready;
   endproperty
   assert property (p_formal_rready);
 `endif

@@ -176,8 +176,8 @@ module hy_binner
   // ==========================================================================
 
   // Every triangle beat counts as received, malformed ones included
-  assign o_events.tri_received  = take_tri;
-  assign o_events.tri_culled    = tri_culled;
+  assign o_events.tri_received = take_tri;
+  assign o_events.tri_culled = tri_culled;
   assign o_events.tri_malformed = tri_malformed;
 
 `ifndef SYNTHESIS

@@ -679,7 +679,9 @@ module hy_list_manager
   // accepted entry appended and every write answered
   property p_formal_ptr_rises;
     @(posedge i_clk) disable iff (!i_rst_n)
-      state_r != ST_RESET && !i_frame_start |=> ptr_r >= $past(ptr_r);
+      state_r != ST_RESET && !i_frame_start |=> ptr_r >= $past(
+        ptr_r
+    );
   endproperty
   assert property (p_formal_ptr_rises);
 

@@ -9,13 +9,13 @@ module hy_ram_1r1w #(
     parameter  int DEPTH  = 64,
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic              i_clk,
-  input  logic              i_rd_en,
-  input  logic [ADDR_W-1:0] i_rd_addr,
-  output logic [ WIDTH-1:0] o_rd_data,
-  input  logic              i_wr_en,
-  input  logic [ADDR_W-1:0] i_wr_addr,
-  input  logic [ WIDTH-1:0] i_wr_data
+    input  logic              i_clk,
+    input  logic              i_rd_en,
+    input  logic [ADDR_W-1:0] i_rd_addr,
+    output logic [ WIDTH-1:0] o_rd_data,
+    input  logic              i_wr_en,
+    input  logic [ADDR_W-1:0] i_wr_addr,
+    input  logic [ WIDTH-1:0] i_wr_data
 );
 
   // --------------------------------------------------------------------------
@@ -139,42 +139,42 @@ module hy_ram_1r1w #(
         case (MACRO)
           0: begin : g_128x64
             fakeregfile_128x64 u_macro (
-              .rclk     (i_clk),
-              .wclk     (i_clk),
-              .ren_in   (ren),
-              .raddr_in (rd_tile_addr),
-              .rdata_out(rd),
-              .wen_in   (wen),
-              .waddr_in (wr_tile_addr),
-              .wdata_in (wd),
-              .wmask_in ('1)
+                .rclk     (i_clk),
+                .wclk     (i_clk),
+                .ren_in   (ren),
+                .raddr_in (rd_tile_addr),
+                .rdata_out(rd),
+                .wen_in   (wen),
+                .waddr_in (wr_tile_addr),
+                .wdata_in (wd),
+                .wmask_in ('1)
             );
           end
           1: begin : g_64x64
             fakeregfile_64x64 u_macro (
-              .rclk     (i_clk),
-              .wclk     (i_clk),
-              .ren_in   (ren),
-              .raddr_in (rd_tile_addr),
-              .rdata_out(rd),
-              .wen_in   (wen),
-              .waddr_in (wr_tile_addr),
-              .wdata_in (wd),
-              .wmask_in ('1)
+                .rclk     (i_clk),
+                .wclk     (i_clk),
+                .ren_in   (ren),
+                .raddr_in (rd_tile_addr),
+                .rdata_out(rd),
+                .wen_in   (wen),
+                .waddr_in (wr_tile_addr),
+                .wdata_in (wd),
+                .wmask_in ('1)
             );
           end
           default:
           begin : g_32x46
             fakeregfile_32x46 u_macro (
-              .rclk     (i_clk),
-              .wclk     (i_clk),
-              .ren_in   (ren),
-              .raddr_in (rd_tile_addr),
-              .rdata_out(rd),
-              .wen_in   (wen),
-              .waddr_in (wr_tile_addr),
-              .wdata_in (wd),
-              .wmask_in ('1)
+                .rclk     (i_clk),
+                .wclk     (i_clk),
+                .ren_in   (ren),
+                .raddr_in (rd_tile_addr),
+                .rdata_out(rd),
+                .wen_in   (wen),
+                .waddr_in (wr_tile_addr),
+                .wdata_in (wd),
+                .wmask_in ('1)
             );
           end
         endcase

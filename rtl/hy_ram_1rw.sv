@@ -9,12 +9,12 @@ module hy_ram_1rw #(
     parameter  int DEPTH  = 64,
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic              i_clk,
-  input  logic              i_en,
-  input  logic              i_we,
-  input  logic [ADDR_W-1:0] i_addr,
-  input  logic [ WIDTH-1:0] i_wr_data,
-  output logic [ WIDTH-1:0] o_rd_data
+    input  logic              i_clk,
+    input  logic              i_en,
+    input  logic              i_we,
+    input  logic [ADDR_W-1:0] i_addr,
+    input  logic [ WIDTH-1:0] i_wr_data,
+    output logic [ WIDTH-1:0] o_rd_data
 );
 
   // --------------------------------------------------------------------------
@@ -148,93 +148,93 @@ module hy_ram_1rw #(
         case (MACRO)
           0: begin : g_256x256
             fakeram7_256x256 u_macro (
-              .clk    (i_clk),
-              .ce_in  (ce),
-              .we_in  (i_we),
-              .addr_in(tile_addr),
-              .wd_in  (wd),
-              .rd_out (rd)
+                .clk    (i_clk),
+                .ce_in  (ce),
+                .we_in  (i_we),
+                .addr_in(tile_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
             );
           end
           1: begin : g_64x256
             fakeram7_64x256 u_macro (
-              .clk    (i_clk),
-              .ce_in  (ce),
-              .we_in  (i_we),
-              .addr_in(tile_addr),
-              .wd_in  (wd),
-              .rd_out (rd)
+                .clk    (i_clk),
+                .ce_in  (ce),
+                .we_in  (i_we),
+                .addr_in(tile_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
             );
           end
           2: begin : g_2048x39
             fakeram7_2048x39 u_macro (
-              .clk    (i_clk),
-              .ce_in  (ce),
-              .we_in  (i_we),
-              .addr_in(tile_addr),
-              .wd_in  (wd),
-              .rd_out (rd)
+                .clk    (i_clk),
+                .ce_in  (ce),
+                .we_in  (i_we),
+                .addr_in(tile_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
             );
           end
           3: begin : g_256x32
             fakeram7_256x32 u_macro (
-              .clk    (i_clk),
-              .ce_in  (ce),
-              .we_in  (i_we),
-              .addr_in(tile_addr),
-              .wd_in  (wd),
-              .rd_out (rd)
+                .clk    (i_clk),
+                .ce_in  (ce),
+                .we_in  (i_we),
+                .addr_in(tile_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
             );
           end
           4: begin : g_256x34
             fakeram7_256x34 u_macro (
-              .clk    (i_clk),
-              .ce_in  (ce),
-              .we_in  (i_we),
-              .addr_in(tile_addr),
-              .wd_in  (wd),
-              .rd_out (rd)
+                .clk    (i_clk),
+                .ce_in  (ce),
+                .we_in  (i_we),
+                .addr_in(tile_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
             );
           end
           5: begin : g_128x64
             fakeram7_128x64 u_macro (
-              .clk    (i_clk),
-              .ce_in  (ce),
-              .we_in  (i_we),
-              .addr_in(tile_addr),
-              .wd_in  (wd),
-              .rd_out (rd)
+                .clk    (i_clk),
+                .ce_in  (ce),
+                .we_in  (i_we),
+                .addr_in(tile_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
             );
           end
           6: begin : g_64x21
             fakeram7_64x21 u_macro (
-              .clk    (i_clk),
-              .ce_in  (ce),
-              .we_in  (i_we),
-              .addr_in(tile_addr),
-              .wd_in  (wd),
-              .rd_out (rd)
+                .clk    (i_clk),
+                .ce_in  (ce),
+                .we_in  (i_we),
+                .addr_in(tile_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
             );
           end
           7: begin : g_64x25
             fakeram7_64x25 u_macro (
-              .clk    (i_clk),
-              .ce_in  (ce),
-              .we_in  (i_we),
-              .addr_in(tile_addr),
-              .wd_in  (wd),
-              .rd_out (rd)
+                .clk    (i_clk),
+                .ce_in  (ce),
+                .we_in  (i_we),
+                .addr_in(tile_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
             );
           end
           default:
           begin : g_64x28
             fakeram7_64x28 u_macro (
-              .clk    (i_clk),
-              .ce_in  (ce),
-              .we_in  (i_we),
-              .addr_in(tile_addr),
-              .wd_in  (wd),
-              .rd_out (rd)
+                .clk    (i_clk),
+                .ce_in  (ce),
+                .we_in  (i_we),
+                .addr_in(tile_addr),
+                .wd_in  (wd),
+                .rd_out (rd)
             );
           end
         endcase

@@ -6,22 +6,22 @@ module hy_raster_eval
   import hy_pkg::*;
   import hy_setup_pkg::*;
 (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  logic                         i_blk_valid,
-    output logic                         o_blk_ready,
-    input  hy_rblock_t                   i_blk,
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
+    input  logic                                   i_blk_valid,
+    output logic                                   o_blk_ready,
+    input  hy_rblock_t                             i_blk,
     // Each stage reads the fields it needs from the triangle's slot
     /* verilator lint_off UNUSEDSIGNAL */
-    input  hy_setup_t  [  TRI_SLOTS-1:0] i_table,
+    input  hy_setup_t  [            TRI_SLOTS-1:0] i_table,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                         o_piece_valid,
-    input  logic                         i_piece_ready,
-    output hy_rpiece_t                   o_piece,
-    output logic                         o_int_dec_valid,
-    output logic       [      BUF_W-1:0] o_int_dec_buf,
-    output logic       [BLOCK_IDX_W-1:0] o_int_dec_blk,
-    output logic                         o_empty_entry,
+    output logic                                   o_piece_valid,
+    input  logic                                   i_piece_ready,
+    output hy_rpiece_t                             o_piece,
+    output logic                                   o_int_dec_valid,
+    output logic       [                BUF_W-1:0] o_int_dec_buf,
+    output logic       [          BLOCK_IDX_W-1:0] o_int_dec_blk,
+    output logic                                   o_empty_entry,
     output logic       [$clog2(PIECE_QUADS+1)-1:0] o_quads
 );
 
@@ -392,7 +392,7 @@ module hy_raster_eval
 
   assign quad_mask = e5_r.reject ? '0 : cov_mask;
 
-  assign any_quad = (quad_mask != '0);
+  assign any_quad  = (quad_mask != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -40,6 +40,9 @@ const std::vector<TestEntry>& random_tests();
 // Figures reported beside the targets
 const std::vector<TestEntry>& measure_tests();
 
+// Directed cases for planted faults
+const std::vector<TestEntry>& directed_tests();
+
 // ============================================================================
 // Shared generators
 // ============================================================================

@@ -7,12 +7,12 @@ module hy_fakeram_model #(
     parameter  int BITS   = 32,
     localparam int ADDR_W = $clog2(WORDS)
 ) (
-  input  logic              clk,
-  input  logic              ce_in,
-  input  logic              we_in,
-  input  logic [ADDR_W-1:0] addr_in,
-  input  logic [  BITS-1:0] wd_in,
-  output logic [  BITS-1:0] rd_out
+    input  logic              clk,
+    input  logic              ce_in,
+    input  logic              we_in,
+    input  logic [ADDR_W-1:0] addr_in,
+    input  logic [  BITS-1:0] wd_in,
+    output logic [  BITS-1:0] rd_out
 );
 
   logic [BITS-1:0] mem[WORDS];

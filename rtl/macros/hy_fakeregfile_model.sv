@@ -7,15 +7,15 @@ module hy_fakeregfile_model #(
     parameter  int BITS   = 64,
     localparam int ADDR_W = $clog2(WORDS)
 ) (
-  input  logic              rclk,
-  input  logic              wclk,
-  input  logic              ren_in,
-  input  logic [ADDR_W-1:0] raddr_in,
-  output logic [  BITS-1:0] rdata_out,
-  input  logic              wen_in,
-  input  logic [ADDR_W-1:0] waddr_in,
-  input  logic [  BITS-1:0] wdata_in,
-  input  logic [  BITS-1:0] wmask_in
+    input  logic              rclk,
+    input  logic              wclk,
+    input  logic              ren_in,
+    input  logic [ADDR_W-1:0] raddr_in,
+    output logic [  BITS-1:0] rdata_out,
+    input  logic              wen_in,
+    input  logic [ADDR_W-1:0] waddr_in,
+    input  logic [  BITS-1:0] wdata_in,
+    input  logic [  BITS-1:0] wmask_in
 );
 
   logic [BITS-1:0] mem[WORDS];
