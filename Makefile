@@ -17,7 +17,7 @@ RTL_FILES  := $(wildcard rtl/*.sv rtl/macros/*.sv)
 .PHONY: all lint format-check elab test model mutants clean $(addprefix lint-,$(BUILDS)) \
         $(addprefix elab-,$(BUILDS))
 
-all: lint test elab mutants
+all: lint test elab coverage formal mutants
 
 # ----------------------------------------------------------------------------
 # Lint

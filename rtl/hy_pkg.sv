@@ -10,20 +10,20 @@ package hy_pkg;
 
 `ifdef HY_SMALL
   localparam bit SMALL_BUILD = 1'b1;
-  localparam int TILE_PX     = 16;
-  localparam int LANES       = 1;
-  localparam int TAGS        = 128;
-  localparam int TILE_BUFS   = 3;
-  localparam int AXI_DW      = 128;
-  localparam int MAX_RT_PX   = 4096;
+  localparam int TILE_PX = 16;
+  localparam int LANES = 1;
+  localparam int TAGS = 128;
+  localparam int TILE_BUFS = 3;
+  localparam int AXI_DW = 128;
+  localparam int MAX_RT_PX = 4096;
 `else
   localparam bit SMALL_BUILD = 1'b0;
-  localparam int TILE_PX     = 32;
-  localparam int LANES       = 2;
-  localparam int TAGS        = 256;
-  localparam int TILE_BUFS   = 2;
-  localparam int AXI_DW      = 256;
-  localparam int MAX_RT_PX   = 8192;
+  localparam int TILE_PX = 32;
+  localparam int LANES = 2;
+  localparam int TAGS = 256;
+  localparam int TILE_BUFS = 2;
+  localparam int AXI_DW = 256;
+  localparam int MAX_RT_PX = 8192;
 `endif
 
   localparam int VERSION_MAJOR = 1;
@@ -33,48 +33,48 @@ package hy_pkg;
   // Derived geometry
   // ==========================================================================
 
-  localparam int TILE_LOG2      = $clog2(TILE_PX);
-  localparam int QUADS_SIDE     = TILE_PX / 2;
-  localparam int QUAD_W         = $clog2(QUADS_SIDE);
+  localparam int TILE_LOG2 = $clog2(TILE_PX);
+  localparam int QUADS_SIDE = TILE_PX / 2;
+  localparam int QUAD_W = $clog2(QUADS_SIDE);
   localparam int QUADS_PER_TILE = QUADS_SIDE * QUADS_SIDE;
-  localparam int QUAD_IDX_W     = 2 * QUAD_W;
-  localparam int BLOCK_PX       = 8;
-  localparam int BLOCKS_SIDE    = TILE_PX / BLOCK_PX;
-  localparam int BLOCK_W        = $clog2(BLOCKS_SIDE);
-  localparam int BLOCKS         = BLOCKS_SIDE * BLOCKS_SIDE;
-  localparam int BLOCK_IDX_W    = 2 * BLOCK_W;
-  localparam int SAMPLES        = 4;
-  localparam int QUAD_SAMPLES   = 4 * SAMPLES;
-  localparam int TILE_SAMPLES   = TILE_PX * TILE_PX * SAMPLES;
-  localparam int TILE_BYTES     = TILE_SAMPLES * 4;
-  localparam int TAG_W          = $clog2(TAGS);
-  localparam int LANE_W         = (LANES > 1) ? $clog2(LANES) : 1;
-  localparam int BUF_W          = (TILE_BUFS > 1) ? $clog2(TILE_BUFS) : 1;
+  localparam int QUAD_IDX_W = 2 * QUAD_W;
+  localparam int BLOCK_PX = 8;
+  localparam int BLOCKS_SIDE = TILE_PX / BLOCK_PX;
+  localparam int BLOCK_W = $clog2(BLOCKS_SIDE);
+  localparam int BLOCKS = BLOCKS_SIDE * BLOCKS_SIDE;
+  localparam int BLOCK_IDX_W = 2 * BLOCK_W;
+  localparam int SAMPLES = 4;
+  localparam int QUAD_SAMPLES = 4 * SAMPLES;
+  localparam int TILE_SAMPLES = TILE_PX * TILE_PX * SAMPLES;
+  localparam int TILE_BYTES = TILE_SAMPLES * 4;
+  localparam int TAG_W = $clog2(TAGS);
+  localparam int LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
+  localparam int BUF_W = (TILE_BUFS > 1) ? $clog2(TILE_BUFS) : 1;
 
   // Tiles and groups, both builds address 256x256 tiles
-  localparam int TILE_COORD_W   = 8;
-  localparam int TILE_IDX_W     = 2 * TILE_COORD_W;
+  localparam int TILE_COORD_W = 8;
+  localparam int TILE_IDX_W = 2 * TILE_COORD_W;
   localparam int TILES_MAX_SIDE = 1 << TILE_COORD_W;
-  localparam int GROUP_TILES    = 4;
-  localparam int GROUP_COORD_W  = TILE_COORD_W - 2;
-  localparam int GROUP_IDX_W    = 2 * GROUP_COORD_W;
-  localparam int RT_DIM_W       = 14;
+  localparam int GROUP_TILES = 4;
+  localparam int GROUP_COORD_W = TILE_COORD_W - 2;
+  localparam int GROUP_IDX_W = 2 * GROUP_COORD_W;
+  localparam int RT_DIM_W = 14;
 
   // ==========================================================================
   // Numeric formats
   // ==========================================================================
 
-  localparam int COORD_W       = 24;
-  localparam int COORD_FRAC    = 8;
-  localparam int COORD_LIMIT   = 1 << 21;
-  localparam int DEPTH_W       = 24;
-  localparam int STENCIL_W     = 8;
-  localparam int STATE_ID_W    = 8;
-  localparam int STATES        = 64;
-  localparam int STATE_IDX_W   = 6;
-  localparam int EDGE_W        = 45;
-  localparam int COLOR_W       = 16;
-  localparam int REC_OFF_W     = 32;
+  localparam int COORD_W = 24;
+  localparam int COORD_FRAC = 8;
+  localparam int COORD_LIMIT = 1 << 21;
+  localparam int DEPTH_W = 24;
+  localparam int STENCIL_W = 8;
+  localparam int STATE_ID_W = 8;
+  localparam int STATES = 64;
+  localparam int STATE_IDX_W = 6;
+  localparam int EDGE_W = 45;
+  localparam int COLOR_W = 16;
+  localparam int REC_OFF_W = 32;
 
   // Sample offsets from the pixel corner, sixteenths of a pixel
   localparam logic [3:0] SAMPLE_X[SAMPLES] = '{4'd5, 4'd13, 4'd3, 4'd11};
@@ -84,30 +84,30 @@ package hy_pkg;
   // Memory formats
   // ==========================================================================
 
-  localparam int CHUNK_BYTES       = 64;
-  localparam int RECORD_BYTES      = 32;
-  localparam int HEADER_BYTES      = 8;
+  localparam int CHUNK_BYTES = 64;
+  localparam int RECORD_BYTES = 32;
+  localparam int HEADER_BYTES = 8;
   localparam int ENTRIES_PER_CHUNK = 15;
-  localparam int HEAP_MIN_BYTES    = 3 * CHUNK_BYTES;
+  localparam int HEAP_MIN_BYTES = 3 * CHUNK_BYTES;
 
   // ==========================================================================
   // AXI4 master
   // ==========================================================================
 
-  localparam int AXI_AW       = 40;
-  localparam int AXI_IDW      = 4;
-  localparam int AXI_STRBW    = AXI_DW / 8;
-  localparam int AXI_SIZE     = $clog2(AXI_STRBW);
-  localparam int AXI_WORDS    = AXI_DW / 32;
-  localparam int AXI_MAX_RD   = 64;
-  localparam int AXI_MAX_WR   = 32;
-  localparam int AXI_CLIENTS  = 3;
+  localparam int AXI_AW = 40;
+  localparam int AXI_IDW = 4;
+  localparam int AXI_STRBW = AXI_DW / 8;
+  localparam int AXI_SIZE = $clog2(AXI_STRBW);
+  localparam int AXI_WORDS = AXI_DW / 32;
+  localparam int AXI_MAX_RD = 64;
+  localparam int AXI_MAX_WR = 32;
+  localparam int AXI_CLIENTS = 3;
 
-  localparam logic [AXI_IDW-1:0] AXI_ID_LIST  = 4'd0;
+  localparam logic [AXI_IDW-1:0] AXI_ID_LIST = 4'd0;
   localparam logic [AXI_IDW-1:0] AXI_ID_SCHED = 4'd1;
-  localparam logic [AXI_IDW-1:0] AXI_ID_WB    = 4'd2;
+  localparam logic [AXI_IDW-1:0] AXI_ID_WB = 4'd2;
 
-  localparam logic [1:0] AXI_RESP_OKAY   = 2'b00;
+  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
   localparam logic [1:0] AXI_RESP_EXOKAY = 2'b01;
   localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
   localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
@@ -192,21 +192,21 @@ package hy_pkg;
   } hy_blend_eq_e;
 
   typedef enum logic [3:0] {
-    BF_ZERO                 = 4'd0,
-    BF_ONE                  = 4'd1,
-    BF_SRC_COLOR            = 4'd2,
-    BF_ONE_MINUS_SRC_COLOR  = 4'd3,
-    BF_DST_COLOR            = 4'd4,
-    BF_ONE_MINUS_DST_COLOR  = 4'd5,
-    BF_SRC_ALPHA            = 4'd6,
-    BF_ONE_MINUS_SRC_ALPHA  = 4'd7,
-    BF_DST_ALPHA            = 4'd8,
-    BF_ONE_MINUS_DST_ALPHA  = 4'd9,
-    BF_CONST_COLOR          = 4'd10,
+    BF_ZERO                  = 4'd0,
+    BF_ONE                   = 4'd1,
+    BF_SRC_COLOR             = 4'd2,
+    BF_ONE_MINUS_SRC_COLOR   = 4'd3,
+    BF_DST_COLOR             = 4'd4,
+    BF_ONE_MINUS_DST_COLOR   = 4'd5,
+    BF_SRC_ALPHA             = 4'd6,
+    BF_ONE_MINUS_SRC_ALPHA   = 4'd7,
+    BF_DST_ALPHA             = 4'd8,
+    BF_ONE_MINUS_DST_ALPHA   = 4'd9,
+    BF_CONST_COLOR           = 4'd10,
     BF_ONE_MINUS_CONST_COLOR = 4'd11,
-    BF_CONST_ALPHA          = 4'd12,
+    BF_CONST_ALPHA           = 4'd12,
     BF_ONE_MINUS_CONST_ALPHA = 4'd13,
-    BF_SRC_ALPHA_SATURATE   = 4'd14
+    BF_SRC_ALPHA_SATURATE    = 4'd14
   } hy_blend_factor_e;
 
   typedef struct packed {
@@ -221,7 +221,7 @@ package hy_pkg;
 
   // Cull mode bits
   localparam int CULL_FRONT = 0;
-  localparam int CULL_BACK  = 1;
+  localparam int CULL_BACK = 1;
 
   typedef struct packed {
     logic [3:0][COLOR_W-1:0] const_color;
@@ -294,12 +294,12 @@ package hy_pkg;
   // One beat per clock, accepted whole. The record rides on the first
   // beat of a triangle (and again on the held beat after a partial render).
   typedef struct packed {
-    logic                        rec_valid;
-    hy_record_t                  rec;
-    logic [1:0]                  ent_valid;
-    logic [1:0]                  ent_group;
-    logic [1:0][TILE_IDX_W-1:0]  ent_index;
-    logic                        tri_last;
+    logic                       rec_valid;
+    hy_record_t                 rec;
+    logic [1:0]                 ent_valid;
+    logic [1:0]                 ent_group;
+    logic [1:0][TILE_IDX_W-1:0] ent_index;
+    logic                       tri_last;
   } hy_bin_t;
 
   // ==========================================================================
@@ -313,10 +313,10 @@ package hy_pkg;
   } hy_tile_op_t;
 
   typedef struct packed {
-    hy_tile_t            tile;
-    logic [BUF_W-1:0]    buf_id;
-    logic [7:0]          seq;
-    hy_tile_op_t         op;
+    hy_tile_t         tile;
+    logic [BUF_W-1:0] buf_id;
+    logic [7:0]       seq;
+    hy_tile_op_t      op;
   } hy_tile_info_t;
 
   typedef struct packed {
@@ -336,7 +336,7 @@ package hy_pkg;
   // Quads
   // ==========================================================================
 
-  typedef logic [QUAD_SAMPLES-1:0]              hy_cov_t;
+  typedef logic [QUAD_SAMPLES-1:0] hy_cov_t;
   typedef logic [QUAD_SAMPLES-1:0][DEPTH_W-1:0] hy_qdepth_t;
 
   // Rasterizer output, one per lane
@@ -357,27 +357,27 @@ package hy_pkg;
 
   // After tag reservation
   typedef struct packed {
-    hy_quad_t          q;
-    logic [TAG_W-1:0]  tag;
-    logic              late;
+    hy_quad_t         q;
+    logic [TAG_W-1:0] tag;
+    logic             late;
   } hy_tquad_t;
 
   typedef logic [3:0][3:0][COLOR_W-1:0] hy_qcolor_t;
 
   // Ready quad from the ordering unit into the late depth port
   typedef struct packed {
-    logic [TAG_W-1:0]             tag;
-    logic                         late;
-    logic [BUF_W-1:0]             buf_id;
-    logic [QUAD_W-1:0]            qx;
-    logic [QUAD_W-1:0]            qy;
-    logic [STATE_IDX_W-1:0]       state;
-    logic                         back;
-    hy_cov_t                      cov;
-    hy_qdepth_t                   z;
-    logic [3:0][DEPTH_W-1:0]      shader_z;
-    logic [3:0]                   discard;
-    hy_qcolor_t                   color;
+    logic [TAG_W-1:0]        tag;
+    logic                    late;
+    logic [BUF_W-1:0]        buf_id;
+    logic [QUAD_W-1:0]       qx;
+    logic [QUAD_W-1:0]       qy;
+    logic [STATE_IDX_W-1:0]  state;
+    logic                    back;
+    hy_cov_t                 cov;
+    hy_qdepth_t              z;
+    logic [3:0][DEPTH_W-1:0] shader_z;
+    logic [3:0]              discard;
+    hy_qcolor_t              color;
   } hy_ready_t;
 
   // Tested quad into the blender
@@ -434,7 +434,7 @@ package hy_pkg;
   } hy_bounds_t;
 
   typedef hy_bounds_t [TILE_BUFS-1:0][BLOCKS-1:0] hy_bounds_array_t;
-  typedef logic [TILE_BUFS-1:0][BLOCKS-1:0]       hy_block_flags_t;
+  typedef logic [TILE_BUFS-1:0][BLOCKS-1:0] hy_block_flags_t;
 
   // ==========================================================================
   // Helpers
@@ -474,9 +474,9 @@ package hy_pkg;
   } hy_lm_events_t;
 
   typedef struct packed {
-    logic                           empty_entry;
-    logic                           coarse_reject;
-    logic [$clog2(2*LANES+1)-1:0]   quads;
+    logic                         empty_entry;
+    logic                         coarse_reject;
+    logic [$clog2(2*LANES+1)-1:0] quads;
   } hy_raster_events_t;
 
   typedef struct packed {
