@@ -702,44 +702,44 @@ on the APB bus. Reads of write-only fields return 0. An access to an unmapped
 address or a write to a read-only register completes with PSLVERR and has no
 other effect.
 
-======  ================  ======  ===========================================
-Offset  Name              Access  Description
-======  ================  ======  ===========================================
-0x000   ID                RO      0x4859_5442
-0x004   VERSION           RO      [7:0] minor, [15:8] major, [16] small build,
-                                  [31:24] tile size in pixels
-0x008   CTRL              RW      [0] COUNTER_CLEAR (write 1, reads 0),
-                                  [1] COUNTER_FREEZE
-0x00C   STATUS            RO      [0] BUSY, [3:1] PHASE, [6:4] QUEUE_LEVEL,
-                                  [7] PARTIAL
-0x010   IRQ_STATUS        W1C     [0] FRAME_DONE, [1] ERROR
-0x014   IRQ_ENABLE        RW      Same bits as IRQ_STATUS
-0x018   ERR_STATUS        W1C     [0] AXI_READ, [1] AXI_WRITE, [2] LIST_CHAIN,
-                                  [3] SHADER_RSP, [4] MALFORMED, [5] PUSH
-0x01C   FRAME_PUSH        WO      Write with bit 0 set to push the staged frame
-0x020   FRAMES_DONE       RO      Frames completed since reset
-0x040   RT_SIZE           RW      [13:0] width W, [29:16] height H
-0x044   FORMAT            RW      [0] RGB10A2, [1] STORE_DS
-0x048   COLOR_BASE_LO     RW      Address bits 31:0
-0x04C   COLOR_BASE_HI     RW      [7:0] address bits 39:32
-0x050   COLOR_STRIDE      RW      Bytes between rows
-0x054   DS_BASE_LO        RW
-0x058   DS_BASE_HI        RW
-0x05C   SPILL_BASE_LO     RW
-0x060   SPILL_BASE_HI     RW
-0x064   HEAP_BASE_LO      RW
-0x068   HEAP_BASE_HI      RW
-0x06C   HEAP_SIZE         RW      Bytes
-0x070   TILE_HDR_BASE_LO  RW
-0x074   TILE_HDR_BASE_HI  RW
-0x078   GROUP_HDR_BASE_LO RW
-0x07C   GROUP_HDR_BASE_HI RW
-0x080   CLEAR_COLOR       RW      Packed in the target format
-0x084   CLEAR_DS          RW      [23:0] depth, [31:24] stencil
-0x100   Counters          RO      See Performance counters
-0x1000  STATE             RW      Render state ``s`` word ``w`` at
-                                  ``0x1000 + 32*s + 4*w``
-======  ================  ======  ===========================================
+======  =================  ======  ===========================================
+Offset  Name               Access  Description
+======  =================  ======  ===========================================
+0x000   ID                 RO      0x4859_5442
+0x004   VERSION            RO      [7:0] minor, [15:8] major, [16] small build,
+                                   [31:24] tile size in pixels
+0x008   CTRL               RW      [0] COUNTER_CLEAR (write 1, reads 0),
+                                   [1] COUNTER_FREEZE
+0x00C   STATUS             RO      [0] BUSY, [3:1] PHASE, [6:4] QUEUE_LEVEL,
+                                   [7] PARTIAL
+0x010   IRQ_STATUS         W1C     [0] FRAME_DONE, [1] ERROR
+0x014   IRQ_ENABLE         RW      Same bits as IRQ_STATUS
+0x018   ERR_STATUS         W1C     [0] AXI_READ, [1] AXI_WRITE, [2] LIST_CHAIN,
+                                   [3] SHADER_RSP, [4] MALFORMED, [5] PUSH
+0x01C   FRAME_PUSH         WO      Write with bit 0 set to push the staged frame
+0x020   FRAMES_DONE        RO      Frames completed since reset
+0x040   RT_SIZE            RW      [13:0] width W, [29:16] height H
+0x044   FORMAT             RW      [0] RGB10A2, [1] STORE_DS
+0x048   COLOR_BASE_LO      RW      Address bits 31:0
+0x04C   COLOR_BASE_HI      RW      [7:0] address bits 39:32
+0x050   COLOR_STRIDE       RW      Bytes between rows
+0x054   DS_BASE_LO         RW
+0x058   DS_BASE_HI         RW
+0x05C   SPILL_BASE_LO      RW
+0x060   SPILL_BASE_HI      RW
+0x064   HEAP_BASE_LO       RW
+0x068   HEAP_BASE_HI       RW
+0x06C   HEAP_SIZE          RW      Bytes
+0x070   TILE_HDR_BASE_LO   RW
+0x074   TILE_HDR_BASE_HI   RW
+0x078   GROUP_HDR_BASE_LO  RW
+0x07C   GROUP_HDR_BASE_HI  RW
+0x080   CLEAR_COLOR        RW      Packed in the target format
+0x084   CLEAR_DS           RW      [23:0] depth, [31:24] stencil
+0x100   Counters           RO      See Performance counters
+0x1000  STATE              RW      Render state ``s`` word ``w`` at
+                                   ``0x1000 + 32*s + 4*w``
+======  =================  ======  ===========================================
 
 STATUS.PHASE is 0 idle, 1 loading the frame, 2 binning, 3 flushing lists,
 4 rendering, 5 resetting the heap. All RW registers reset to 0.
