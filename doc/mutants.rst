@@ -203,8 +203,8 @@ Results
 The results below were produced by ``make NPROC=3 mutants`` on a clean
 clone of the design with the binner's sample window, the split control and
 list manager units and the ordering, partial-render and error tests in
-place. Every row applies to that design. Two rows have left the table and
-two were drawn in their place, as listed in the following table.
+place. Rows that have left the table and the rows drawn in their place are
+listed in the following table.
 
 =====  ===========================================================  =====================
 Row    Change                                                       Seed of the draw
@@ -213,6 +213,10 @@ M28    left, a fix removed its line                                 ``hylia-tbr-
 M31    drawn in place of M28 (control class)                        ``hylia-tbr-mutants-2``
 M21    left, the 4x4-pixel sample window replaced its 2x2 test      ``hylia-tbr-mutants-1``
 M32    drawn in place of M21 (datapath class)                       ``hylia-tbr-mutants-3``
+M12    left, the writeback buffer rewrite removed its line          ``hylia-tbr-mutants-1``
+M16    left, the writeback buffer rewrite removed its line          ``hylia-tbr-mutants-1``
+M33    drawn in place of M12 (datapath class)                       ``hylia-tbr-mutants-4``
+M34    drawn in place of M16 (datapath class)                       ``hylia-tbr-mutants-4``
 =====  ===========================================================  =====================
 
 The result of every row is given in the following table. A case name is the
@@ -230,14 +234,12 @@ M06  setup              datapath  ``large random 7``                  killed    
 M07  raster             datapath  ``large single 1``                  killed      assertion
 M08  quad order         datapath  ``make test-quad-order``            killed      unit testbench check
 M09  depth stencil      datapath  ``large review_dr5 1``              killed      image or list check
-M10  blend              control   ``large blend_rgba8 1``             killed      assertion
+M10  blend              control   ``large blend_rgba8 1``             known
 M11  resolve writeback  control   ``large exhaustion 1``              killed      watchdog
-M12  resolve writeback  datapath  ``large single 1``                  killed      assertion
 M13  binner             datapath  -                                   waived
 M14  tile scheduler     control   ``large single 1``                  killed      image or list check
 M15  blend              control   ``large single 1``                  killed      assertion
-M16  resolve writeback  datapath  ``large borders 1``                 killed      image or list check
-M17  binner             datapath  -                                   no case
+M17  binner             datapath  -                                   known
 M18  blend              datapath  ``eqy``                             equivalent  eqy
 M19  tile scheduler     control   ``large degenerate 1``              killed      image or list check
 M20  control            control   ``eqy``                             equivalent  eqy
@@ -251,13 +253,29 @@ M29  raster             control   ``large single 1``                  killed    
 M30  control            control   ``large single 1``                  killed      watchdog
 M31  tile scheduler     control   ``large single 1``                  killed      assertion
 M32  binner             datapath  ``large directed_box_gaps 1``       killed      image or list check
+M33  setup              datapath  ``large single 1``                  killed      image or list check
+M34  raster             datapath  ``large single 1``                  killed      image or list check
 ===  =================  ========  ==================================  ==========  ====================
 
-Of the 30 rows, 24 are killed, 3 are proved equivalent, 2 are waived and 1
-is a known survivor. M17 has no case and is marked ``known``, so
+Of the 30 rows, 23 are killed, 3 are proved equivalent, 2 are waived and 2
+are known survivors.
+
+M10 inverts the reset test of the blender's side-read fairness counter, so
+the counter never forces a waiting resolve read past the blend pipeline.
+Since the resolve reads each quad bank on its own grant, no test refuses a
+side read on every member for the eight clocks that engage the counter, and
+the assertion ``p_rd_wait_max`` of ``hy_blend.sv``, which would catch the
+fault, never sees the case. M10 survived ``large blend_rgba8 1``,
+``random 1``, ``overdraw 1``, ``review_dr22 1``, ``random_large 1``,
+``order_forward 1``, ``throughput 1``, ``backpressure 2`` and
+``small blend_rgba8 1`` (``dv/mutants/run.py`` on copies of its row). A
+directed test that holds blend traffic on the banks of a waiting resolve read
+is needed, and until then the row is marked ``known``.
+
+M17 has no case and is marked ``known``, so
 ``make mutants`` reports and counts it without failing, and it stays in the
-README's known issues until a case kills it or a proof shows it equivalent. Its fault sets the binner's ``sent_r`` to one at
-reset. The register is read only for a window that does not start a
+README's known issues until a case kills it or a proof shows it equivalent.
+Its fault sets the binner's ``sent_r`` to one at reset. The register is read only for a window that does not start a
 triangle, and after reset the first window always starts one, so the reset
 value is never read. This cannot be shown with eqy for the same reason as
 M05, and a third waiver is not allowed. M17 survived the ten cases it was
