@@ -356,7 +356,7 @@ bind hy_tbr_top hy_cover_top u_cover_top (
     .i_work_valid(work_valid),
     .i_work_ready(work_ready),
     .i_work      (work),
-    .i_phase     (u_control.phase_r),
+    .i_phase     (u_control.u_seq.phase_r),
     .i_shading   (u_quad_order.at_shader_r != '0),
     .i_writing   (u_axi_arbiter.wr_count_r[2] != '0)
 );
