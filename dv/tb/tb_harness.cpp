@@ -10,6 +10,7 @@
 
 #include "Vhy_tbr_top.h"
 #include "verilated.h"
+#include "verilated_syms.h"
 #if VM_TRACE
 #include "verilated_vcd_c.h"
 #endif
@@ -49,6 +50,28 @@ ShaderConfig shader_config() {
 }
 
 }  // namespace
+
+// ============================================================================
+// Nets between units
+// ============================================================================
+
+Net::Net(const char* name) {
+  const VerilatedScope* scope = Verilated::threadContextp()->scopeFind("TOP.hy_tbr_top");
+  const VerilatedVar*   var   = scope ? scope->varFind(name) : nullptr;
+  if (!var) {
+    Log::error("harness", format("net hy_tbr_top.%s is not readable", name));
+    return;
+  }
+  data_  = var->datap();
+  bytes_ = static_cast<int>((var->entBits() + 7) / 8);
+}
+
+uint32_t Net::value() const {
+  if (!data_) return 0;
+  if (bytes_ == 1) return *static_cast<const uint8_t*>(data_);
+  if (bytes_ == 2) return *static_cast<const uint16_t*>(data_);
+  return *static_cast<const uint32_t*>(data_);
+}
 
 // ============================================================================
 // Construction

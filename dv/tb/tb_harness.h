@@ -40,6 +40,22 @@ struct BuildInfo {
 const BuildInfo& build();
 
 // ============================================================================
+// Nets between units
+// ============================================================================
+
+// Read through the public_flat_rd entries of the testbench's Verilator
+// configuration, so the RTL is not edited for them
+class Net {
+ public:
+  explicit Net(const char* name);
+  uint32_t value() const;
+
+ private:
+  const void* data_  = nullptr;
+  int         bytes_ = 0;
+};
+
+// ============================================================================
 // Harness
 // ============================================================================
 

@@ -7,8 +7,6 @@
 #include <map>
 
 #include "tb_tests.h"
-#include "verilated.h"
-#include "verilated_syms.h"
 
 namespace tb {
 
@@ -46,37 +44,6 @@ void figure(const char* name, double value, const char* unit, const std::string&
   printf("MEASURE %-5s %-28s %8.3f %-18s no target: %s\n", build().name, name, value, unit,
          note.c_str());
 }
-
-// ============================================================================
-// Nets between units
-// ============================================================================
-
-// Read through the public_flat_rd entries of the testbench's Verilator
-// configuration, so the RTL is not edited for them
-class Net {
- public:
-  explicit Net(const char* name) {
-    const VerilatedScope* scope = Verilated::threadContextp()->scopeFind("TOP.hy_tbr_top");
-    const VerilatedVar*   var   = scope ? scope->varFind(name) : nullptr;
-    if (!var) {
-      Log::error("measure", format("net hy_tbr_top.%s is not readable", name));
-      return;
-    }
-    data_  = var->datap();
-    bytes_ = static_cast<int>((var->entBits() + 7) / 8);
-  }
-
-  uint32_t value() const {
-    if (!data_) return 0;
-    if (bytes_ == 1) return *static_cast<const uint8_t*>(data_);
-    if (bytes_ == 2) return *static_cast<const uint16_t*>(data_);
-    return *static_cast<const uint32_t*>(data_);
-  }
-
- private:
-  const void* data_  = nullptr;
-  int         bytes_ = 0;
-};
 
 // Tile buffer hold after the end token (the end token leaving quad ordering
 // for the resolve and writeback unit, and that unit's buffer release), and
