@@ -2,6 +2,8 @@
 // tb_directed.cpp : directed cases for planted faults that survived
 // ============================================================================
 
+#include <algorithm>
+#include <map>
 #include <utility>
 #include <vector>
 
@@ -132,6 +134,81 @@ bool directed_box_gaps(TestContext& test) {
   return model_draws(frame, "triangles") && run_frames(test, {frame});
 }
 
+// ============================================================================
+// Blend side reads
+// ============================================================================
+
+// One tile whose upper half holds one-pixel triangles at the quads of bank 0
+// (even quad column and row) and whose lower half is empty. The shader holds
+// every response until the tile's last quad has been requested and then
+// returns them in request order, so the quads blend in one burst that spans
+// the tile's end token and the resolve of the lower half, and a resolve
+// square waits on bank 0 for as long as the burst lasts.
+bool directed_side_read_wait(TestContext& test) {
+  Harness&      harness = test.harness;
+  const int     T       = build().tile_px;
+  const int     quads   = 96;
+  hy_ref::Frame frame   = default_frame(T, T, 0);
+  frame.states[1]       = over_state();
+
+  // Layers of distinct pixels, so most quads of the burst are independent
+  int count = 0;
+  while (count < quads) {
+    for (int y = 0; y < T / 2 && count < quads; y += 4) {
+      for (int x = 0; x < T && count < quads; x += 4) {
+        for (int pixel = 0; pixel < 4 && count < quads; pixel++, count++) {
+          frame.beats.push_back(square_cover(x + pixel % 2, y + pixel / 2, 0.5, 0, 1));
+        }
+      }
+    }
+  }
+  close_packet(frame);
+  if (!model_draws(frame, "one-pixel triangles")) return false;
+
+  // Later layers at a pixel return after earlier ones, so that every
+  // returned quad can blend at once
+  const uint64_t expected  = hy_ref::run_frame(build().reference, frame).quads_rasterized;
+  const uint64_t lanes     = harness.lanes.size();
+  uint64_t       requested = 0;
+  uint64_t       returned  = 0;
+  uint64_t       refused   = 0;
+  uint64_t       longest   = 0;
+  std::map<uint32_t, uint64_t> order;
+  Net                          read_valid{"col_rd_valid"};
+  Net                          read_grant{"col_rd_grant"};
+  shader_latency(harness, 1, 1);
+  harness.on_cycle = [&](uint64_t) {
+    refused = (read_valid.value() && read_grant.value() == 0) ? refused + 1 : 0;
+    longest = std::max(longest, refused);
+  };
+  for (auto& lane : harness.lanes) {
+    lane.observe  = [&](int, const ShaderRequest& request, uint64_t) { order[request.tag] = requested++; };
+    lane.returned = [&](int, const ShaderRequest&, uint64_t) { returned++; };
+    lane.release  = [&](int, const ShaderRequest& request, uint64_t since, uint64_t now) {
+      return (requested >= expected && order[request.tag] < returned + lanes) || now - since > 5000;
+    };
+  }
+
+  bool good = run_frames(test, {frame});
+  harness.on_cycle = nullptr;
+  for (auto& lane : harness.lanes) {
+    lane.observe  = nullptr;
+    lane.returned = nullptr;
+    lane.release  = nullptr;
+  }
+
+  // The burst must keep a resolve read refused long enough to be forced
+  const uint64_t needed = 8;
+  printf("  longest run of refused resolve reads: %llu clocks\n",
+         static_cast<unsigned long long>(longest));
+  if (longest < needed) {
+    Log::error("directed", format("no resolve read was refused for %llu clocks in a row",
+                                  static_cast<unsigned long long>(needed)));
+    good = false;
+  }
+  return good;
+}
+
 }  // namespace
 
 // ============================================================================
@@ -143,6 +220,7 @@ const std::vector<TestEntry>& directed_tests() {
       {"directed_apb_unaligned", directed_apb_unaligned, false},
       {"directed_edge_samples", directed_edge_samples, false},
       {"directed_box_gaps", directed_box_gaps, false},
+      {"directed_side_read_wait", directed_side_read_wait, false},
   };
   return list;
 }
