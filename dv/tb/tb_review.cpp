@@ -238,17 +238,25 @@ struct ExhaustionProbe {
   bool     refill_seen_ = false;
 };
 
-// DR-7: exhaustion at every entry position of one triangle's tiles, and
-// exhaustion among many tiles with slow list refills
-bool review_dr7(TestContext& test) {
-  Harness& harness = test.harness;
-  Random&  random  = harness.random;
-  const int T      = build().tile_px;
-  bool      good   = true;
+// Heap sweep of DR-7: nine frames whose heaps run out at successive points
+// of one wide triangle's entries, drawn after fillers in the first row of
+// tiles. The positions at which its entries were split are returned.
+struct HeapSweep {
+  bool             good    = true;
+  size_t           entries = 0;
+  std::set<size_t> splits;
+};
 
-  // Heap sweep
+HeapSweep heap_sweep(TestContext& test, const std::function<hy_ref::Beat()>& wide_triangle,
+                     const char* what) {
+  Harness&  harness = test.harness;
+  Random&   random  = harness.random;
+  const int T       = build().tile_px;
+  HeapSweep result;
+  bool&     good         = result.good;
+  size_t&   wide_entries = result.entries;
+
   std::vector<hy_ref::Frame> sweep;
-  size_t                     wide_entries = 0;
   std::vector<uint32_t>      wide_seq;
   for (int step = 0; step < 9; step++) {
     hy_ref::Frame frame = default_frame(4 * T, 2 * T, step % 4);
@@ -258,12 +266,12 @@ bool review_dr7(TestContext& test) {
     for (int tile = 0; tile < 3; tile++) {
       frame.beats.push_back(random_inside(random, tile * T + 2, 2, tile * T + T - 2, T - 2, 0));
     }
-    size_t wide = add_beat(frame, triangle(1, 1, 0, 4 * T - 1, 1.5, 0, 1.5, 2 * T - 1, 0, 1));
+    size_t wide = add_beat(frame, wide_triangle());
     wide_seq.push_back(static_cast<uint32_t>(wide));
     frame.beats.push_back(random_inside(random, T + 2, T + 2, 2 * T - 2, 2 * T - 2, 1));
     frame.beats.push_back(random_inside(random, 2, T + 2, 3 * T, 2 * T - 2, 1));
     close_packet(frame);
-    if (step == 0) good &= model_needs(frame, {wide}, "the eight-tile triangle");
+    if (step == 0) good &= model_needs(frame, {wide}, what);
     hy_ref::Expected expected = hy_ref::run_frame(build().reference, frame);
     wide_entries = 0;
     for (const auto& list : expected.tile_lists) wide_entries += std::count(list.second.begin(), list.second.end(), wide);
@@ -273,7 +281,7 @@ bool review_dr7(TestContext& test) {
   // lists written since the previous pass are complete then. The wide
   // triangle's entries among them give the position of the split.
   std::set<uint64_t>   headers;
-  std::set<size_t>     splits;
+  std::set<size_t>&    splits  = result.splits;
   AxiMemory::ByteCheck check   = harness.memory.write_check;
   Session&             session = test.session;
   harness.memory.write_check   = [&](uint32_t id, uint64_t address) {
@@ -307,14 +315,30 @@ bool review_dr7(TestContext& test) {
   }
   harness.memory.write_check   = check;
   harness.memory.response_hook = nullptr;
-  uint64_t swept = read_counter(harness, reg::CNT_PARTIALS);
   std::string positions;
   for (size_t split : splits) positions += format(" %zu", split);
   printf("  the wide triangle's %zu entries were split after%s\n", wide_entries,
          positions.empty() ? " none" : positions.c_str());
+  return result;
+}
+
+// DR-7: exhaustion at every entry position of one triangle's tiles, and
+// exhaustion among many tiles with slow list refills
+bool review_dr7(TestContext& test) {
+  Harness&  harness = test.harness;
+  Random&   random  = harness.random;
+  const int T       = build().tile_px;
+
+  HeapSweep sweep = heap_sweep(
+      test, [T]() { return triangle(1, 1, 0, 4 * T - 1, 1.5, 0, 1.5, 2 * T - 1, 0, 1); },
+      "the eight-tile triangle");
+  bool   good         = sweep.good;
+  size_t wide_entries = sweep.entries;
+  uint64_t swept = read_counter(harness, reg::CNT_PARTIALS);
+
   // Which positions a binner beat boundary allows is not specified, so only
   // a spread of them is required
-  if (good && 2 * splits.size() + 1 < wide_entries) Log::error("review", "the sweep reaches too few split positions");
+  if (good && 2 * sweep.splits.size() + 1 < wide_entries) Log::error("review", "the sweep reaches too few split positions");
   if (!good) return false;
 
   // Two visits to each of 256 tiles in random order. The first visit fills
@@ -353,6 +377,21 @@ bool review_dr7(TestContext& test) {
   if (swept == 0 || total == swept) Log::error("review", "a frame rendered without a partial pass");
   if (!probe.with_refill) Log::error("review", "no exhaustion was found with a refill outstanding");
   return good && swept > 0 && total > swept && probe.with_refill;
+}
+
+// DR-7 with the wide triangle's entries in rows of three and four tiles, so
+// that the binner's beats end after its fifth entry as well
+bool review_dr7_apex(TestContext& test) {
+  const int T     = build().tile_px;
+  HeapSweep sweep = heap_sweep(
+      test, [T]() { return triangle(T, 1, 0, 4 * T - 1, 2 * T - 1, 0, 1, 2 * T - 1, 0, 1); },
+      "the seven-tile triangle");
+  if (!sweep.good) return false;
+  if (!sweep.splits.count(5)) {
+    Log::error("review", "the sweep does not split the wide triangle after its fifth entry");
+    return false;
+  }
+  return true;
 }
 
 // DR-8: SLVERR on every list manager write that holds a chunk's link word,
@@ -991,13 +1030,14 @@ const std::vector<TestEntry>& review_tests() {
   static const std::vector<TestEntry> list = {
       {"review_dr1", review_dr1, false},   {"review_dr4", review_dr4, false},
       {"review_dr5", review_dr5, false},   {"review_dr6", review_dr6, false},
-      {"review_dr7", review_dr7, false},   {"review_dr8", review_dr8, false},
-      {"review_dr9", review_dr9, false},   {"review_dr10", review_dr10, false},
-      {"review_dr16", review_dr16, false}, {"review_dr17", review_dr17, false},
-      {"review_dr18", review_dr18, false}, {"review_dr19", review_dr19, false},
-      {"review_dr20", review_dr20, false}, {"review_dr21", review_dr21, false},
-      {"review_dr22", review_dr22, false}, {"review_dr23", review_dr23, false},
-      {"review_dr24", review_dr24, false}, {"review_dr25", review_dr25, false},
+      {"review_dr7", review_dr7, false},   {"review_dr7_apex", review_dr7_apex, false},
+      {"review_dr8", review_dr8, false},   {"review_dr9", review_dr9, false},
+      {"review_dr10", review_dr10, false}, {"review_dr16", review_dr16, false},
+      {"review_dr17", review_dr17, false}, {"review_dr18", review_dr18, false},
+      {"review_dr19", review_dr19, false}, {"review_dr20", review_dr20, false},
+      {"review_dr21", review_dr21, false}, {"review_dr22", review_dr22, false},
+      {"review_dr23", review_dr23, false}, {"review_dr24", review_dr24, false},
+      {"review_dr25", review_dr25, false},
   };
   return list;
 }
