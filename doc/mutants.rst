@@ -115,7 +115,8 @@ old           the line as drawn, without its indentation
 new           the line with the fault applied
 test          the case that must fail with the fault in place: a build, a
               top-level test and a seed (``large mesh 1``), a unit target
-              (``test-list-manager``), or ``eqy`` for a proved equivalence
+              (``test-list-manager``), or ``eqy`` or ``miter`` for a proved
+              equivalence
 status        ``open``, ``killed``, ``survived``, ``equivalent``, ``waived``
               or ``known``
 ============  ===============================================================
@@ -151,6 +152,14 @@ never read as a kill.
   would have to resize a box port, and then the whole subtree is read. The
   net that the faulted line assigns is left unmatched, so that it is compared
   only through the logic it drives.
+* A ``miter`` row proves the faulted module equal to the original with
+  SymbiYosys in prove mode, by PDR (``abc pdr``), once for each build. The
+  faulted copy is renamed ``<module>_mutant`` and read beside the original.
+  The harness ``dv/mutants/<module>_miter.sv`` places both in the context
+  that the argument for equivalence needs, starts in reset and asserts that
+  their outputs agree from then on. It is used where eqy cannot match the
+  two designs, such as a changed reset value that only the surrounding logic
+  keeps from being read.
 * A ``waived`` row is not run.
 
 Top-level mutant builds are cheap because they share the work of the
@@ -170,11 +179,11 @@ Verdict             Meaning                                           Kill
 ==================  ================================================  =========
 ``killed``          the case failed, a watchdog or an assertion       yes
                     included
-``equivalent``      eqy proved the faulted module equal               no
+``equivalent``      eqy or the miter proved the faulted module equal  no
 ``waived``          not run, the row is listed under waivers          no
 ``known``           not run, a survivor listed as a known issue       no
 ``survived``        the case passed                                   no
-``not-equivalent``  eqy found a difference                            no
+``not-equivalent``  eqy or the miter found a difference               no
 ``build-error``     the copy did not build, so the row leaves         no
 ``timeout``         a wall-clock limit expired                        no
 ``stale``           no line reads as ``old``, or several do           no
@@ -184,7 +193,7 @@ Verdict             Meaning                                           Kill
 
 ``run.py --record`` writes killed, survived and equivalent verdicts into the
 status column. A survivor gets a new test, or is proved equivalent with eqy or
-mcy and marked ``equivalent``. At most two rows may be marked ``waived``, and
+a miter and marked ``equivalent``. At most two rows may be marked ``waived``, and
 each waiver is listed with its reason in the section below. The directed
 tests written for survivors are in ``dv/tb/tb_directed.cpp`` and run in
 ``make test`` from ``dv/tests/cases/top.list``.
@@ -203,7 +212,9 @@ Results
 The results below were produced by ``make NPROC=3 mutants`` on a clean
 clone of the design with the binner's sample window, the split control and
 list manager units and the ordering, partial-render and error tests in
-place. Rows that have left the table and the rows drawn in their place are
+place. A row whose case or proof was added after that run was run on its own
+by ``python3 dv/mutants/run.py <row> --record``, as stated with the row
+below. Rows that have left the table and the rows drawn in their place are
 listed in the following table.
 
 =====  ===========================================================  =====================
@@ -222,43 +233,43 @@ M34    drawn in place of M16 (datapath class)                       ``hylia-tbr-
 The result of every row is given in the following table. A case name is the
 build, the top-level test and its seed.
 
-===  =================  ========  ==================================  ==========  ====================
-Row  Unit               Class     Case                                Result      Caught by
-===  =================  ========  ==================================  ==========  ====================
-M01  control            datapath  ``large directed_apb_unaligned 1``  killed      APB response check
-M02  axi arbiter        control   ``eqy``                             equivalent  eqy
-M03  binner             datapath  ``large random 7``                  killed      image or list check
-M04  list manager       control   ``make test-list-manager``          killed      unit testbench check
-M05  tile scheduler     datapath  -                                   waived
-M06  setup              datapath  ``large random 7``                  killed      image or list check
-M07  raster             datapath  ``large single 1``                  killed      assertion
-M08  quad order         datapath  ``make test-quad-order``            killed      unit testbench check
-M09  depth stencil      datapath  ``large review_dr5 1``              killed      image or list check
-M10  blend              control   ``large blend_rgba8 1``             known
-M11  resolve writeback  control   ``large exhaustion 1``              killed      watchdog
-M13  binner             datapath  -                                   waived
-M14  tile scheduler     control   ``large single 1``                  killed      image or list check
-M15  blend              control   ``large single 1``                  killed      assertion
-M17  binner             datapath  -                                   known
-M18  blend              datapath  ``eqy``                             equivalent  eqy
-M19  tile scheduler     control   ``large degenerate 1``              killed      image or list check
-M20  control            control   ``eqy``                             equivalent  eqy
-M22  list manager       control   ``make test-list-manager``          killed      unit testbench check
-M23  control            datapath  ``large exhaustion 1``              killed      watchdog
-M24  axi arbiter        control   ``large single 1``                  killed      assertion
-M25  list manager       datapath  ``make test-list-manager``          killed      unit testbench check
-M26  resolve writeback  control   ``large single 1``                  killed      assertion
-M27  list manager       control   ``make test-list-manager``          killed      unit testbench check
-M29  raster             control   ``large single 1``                  killed      assertion
-M30  control            control   ``large single 1``                  killed      watchdog
-M31  tile scheduler     control   ``large single 1``                  killed      assertion
-M32  binner             datapath  ``large directed_box_gaps 1``       killed      image or list check
-M33  setup              datapath  ``large single 1``                  killed      image or list check
-M34  raster             datapath  ``large single 1``                  killed      image or list check
-===  =================  ========  ==================================  ==========  ====================
+===  =================  ========  ===================================  ==========  ====================
+Row  Unit               Class     Case                                 Result      Caught by
+===  =================  ========  ===================================  ==========  ====================
+M01  control            datapath  ``large directed_apb_unaligned 1``   killed      APB response check
+M02  axi arbiter        control   ``eqy``                              equivalent  eqy
+M03  binner             datapath  ``large random 7``                   killed      image or list check
+M04  list manager       control   ``make test-list-manager``           killed      unit testbench check
+M05  tile scheduler     datapath  -                                    waived
+M06  setup              datapath  ``large random 7``                   killed      image or list check
+M07  raster             datapath  ``large single 1``                   killed      assertion
+M08  quad order         datapath  ``make test-quad-order``             killed      unit testbench check
+M09  depth stencil      datapath  ``large review_dr5 1``               killed      image or list check
+M10  blend              control   ``large blend_rgba8 1``              known
+M11  resolve writeback  control   ``large exhaustion 1``               killed      watchdog
+M13  binner             datapath  -                                    waived
+M14  tile scheduler     control   ``large single 1``                   killed      image or list check
+M15  blend              control   ``large single 1``                   killed      assertion
+M17  binner             datapath  ``miter``                            equivalent  PDR miter
+M18  blend              datapath  ``eqy``                              equivalent  eqy
+M19  tile scheduler     control   ``large degenerate 1``               killed      image or list check
+M20  control            control   ``eqy``                              equivalent  eqy
+M22  list manager       control   ``make test-list-manager``           killed      unit testbench check
+M23  control            datapath  ``large exhaustion 1``               killed      watchdog
+M24  axi arbiter        control   ``large single 1``                   killed      assertion
+M25  list manager       datapath  ``make test-list-manager``           killed      unit testbench check
+M26  resolve writeback  control   ``large single 1``                   killed      assertion
+M27  list manager       control   ``make test-list-manager``           killed      unit testbench check
+M29  raster             control   ``large single 1``                   killed      assertion
+M30  control            control   ``large single 1``                   killed      watchdog
+M31  tile scheduler     control   ``large single 1``                   killed      assertion
+M32  binner             datapath  ``large directed_box_gaps 1``        killed      image or list check
+M33  setup              datapath  ``large single 1``                   killed      image or list check
+M34  raster             datapath  ``large single 1``                   killed      image or list check
+===  =================  ========  ===================================  ==========  ====================
 
-Of the 30 rows, 23 are killed, 3 are proved equivalent, 2 are waived and 2
-are known survivors.
+Of the 30 rows, 23 are killed, 4 are proved equivalent, 2 are waived and 1
+is a known survivor.
 
 M10 inverts the reset test of the blender's side-read fairness counter, so
 the counter never forces a waiting resolve read past the blend pipeline.
@@ -272,18 +283,22 @@ fault, never sees the case. M10 survived ``large blend_rgba8 1``,
 directed test that holds blend traffic on the banks of a waiting resolve read
 is needed, and until then the row is marked ``known``.
 
-M17 has no case and is marked ``known``, so
-``make mutants`` reports and counts it without failing, and it stays in the
-README's known issues until a case kills it or a proof shows it equivalent.
-Its fault sets the binner's ``sent_r`` to one at reset. The register is read only for a window that does not start a
-triangle, and after reset the first window always starts one, so the reset
-value is never read. This cannot be shown with eqy for the same reason as
-M05, and a third waiver is not allowed. M17 survived the ten cases it was
-run against before the binner's sample window was merged (``single 1``,
-``random 1``, ``2``, ``4`` and ``7``, ``reset 0``, ``1`` and ``2``,
-``degenerate 1`` and ``exhaustion 1``, large build), and ``review_dr7 1``
-ran past a 400 s limit on it. It has not been run against the cases added
-since.
+M17 sets the binner emitter's ``sent_r`` to one at reset. The register is
+read only for a window that does not start a triangle. After reset the
+walker issues no window until it has loaded a descriptor, which sets its
+first-window flag, so the first window that reaches the emitter starts a
+triangle. That window either forms a beat, which sets ``sent_r``, or clears
+``sent_r``, so the reset value is never read. The harness
+``dv/mutants/hy_binner_emit_miter.sv`` feeds the original and the faulted
+emitter from one walker, with descriptors, list manager room and later
+resets left free, and PDR proves in both builds that their ready, push and
+busy outputs and every pushed beat agree (``python3 dv/mutants/run.py M17
+--record``, 43 s). k-induction (smtbmc with yices,
+depth 20) failed its induction step on the same miter, because a window
+stalled by list manager room keeps an unreachable difference alive for any
+depth, so it is not used. As a check of the harness, the fault that sets
+``sent_r`` instead of clearing it at a first window without hits (line 103)
+was run through the same row type and found not equivalent.
 
 The run time is given in the following table. The machine was shared, with
 about ten runnable processes on 8 cores during the run, so a run on 8 free

@@ -236,6 +236,49 @@ def run_equiv(row, tree, base, timeout):
     return "error", "eqy gave no verdict, see %s" % os.path.relpath(log, ROOT)
 
 
+def run_miter(row, tree, base, timeout):
+    """Prove the faulted module equal to the original in its miter harness, by PDR in both builds."""
+    module = os.path.basename(row["file"])[:-len(".sv")]
+    harness = os.path.join(HERE, module + "_miter.sv")
+    if not os.path.exists(harness):
+        return "error", "no miter harness %s" % os.path.relpath(harness, ROOT)
+    with open(os.path.join(ROOT, "rtl", "hy_files.f")) as handle:
+        files = [os.path.join(ROOT, text.strip()) for text in handle if text.strip().endswith(".sv")]
+
+    # The faulted copy goes in beside the original under its own module name
+    with open(os.path.join(tree, row["file"])) as handle:
+        text, count = re.subn(r"^module %s$" % module, "module %s_mutant" % module, handle.read(),
+                              flags=re.M)
+    if count != 1:
+        return "error", "%s does not declare module %s on one line" % (row["file"], module)
+    mutant = os.path.join(base, module + "_mutant.sv")
+    with open(mutant, "w") as handle:
+        handle.write(text)
+    files += [mutant, harness]
+
+    names = " ".join(os.path.basename(name) for name in files)
+    config = os.path.join(base, row["id"] + ".sby")
+    with open(config, "w") as handle:
+        handle.write("[tasks]\nlarge\nsmall\n\n[options]\nmode prove\n\n[engines]\nabc pdr\n\n"
+                     "[script]\nlarge: read_slang -DSYNTHESIS %s --top %s_miter\n"
+                     "small: read_slang -DSYNTHESIS -DHY_SMALL %s --top %s_miter\n"
+                     "prep -top %s_miter\n\n[files]\n%s\n" % (
+                         names, module, names, module, module, "\n".join(files)))
+    log = os.path.join(base, "sby.log")
+    _, timed_out, _ = run_process(["sby", "-f", config], base, log, timeout)
+    if timed_out:
+        return "timeout", "sby ran past %d s" % timeout
+    with open(log, errors="replace") as handle:
+        text = handle.read()
+    where = "see %s" % os.path.relpath(log, ROOT)
+    passed = len(re.findall(r"^SBY .*\] DONE \(PASS, rc=0\)$", text, re.M))
+    if "DONE (FAIL" in text:
+        return "not-equivalent", "PDR found a difference in the %s miter, %s" % (module, where)
+    if passed == 2:
+        return "equivalent", "PDR proved the %s miter in both builds, %s" % (module, where)
+    return "error", "sby gave no verdict for both builds, %s" % where
+
+
 def run_row(row, args):
     base = os.path.join(OUT, row["id"])
     os.makedirs(base, exist_ok=True)
@@ -257,6 +300,8 @@ def run_row(row, args):
         return done("known", "not run, a survivor listed as a known issue in doc/mutants.rst")
     if row["test"] == "eqy":
         return done(*run_equiv(row, tree, base, args.timeout))
+    if row["test"] == "miter":
+        return done(*run_miter(row, tree, base, args.timeout))
     case = TOP_CASE.match(row["test"])
     if not case and not row["test"].startswith("test-"):
         return done("error", "test column names no case or unit target")
@@ -394,7 +439,8 @@ def main():
                 baselines[build] = tree
 
     # Proofs and unit rows take longest, so they start first
-    rows.sort(key=lambda r: (r["test"] != "eqy", not r["test"].startswith("test-"), r["id"]))
+    rows.sort(key=lambda r: (r["test"] not in ("eqy", "miter"), not r["test"].startswith("test-"),
+                             r["id"]))
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         checks = {test: pool.submit(check_baseline, baselines[case.group(1)], case, args)
                   for test, case in cases.items() if not args.dry_run}

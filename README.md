@@ -157,9 +157,9 @@ following table.
 | Large | 96.3 %  | 96.4 %   | 90 %      | 357 of 357       |
 | Small | 96.4 %  | 96.7 %   | 90 %      | 355 of 355       |
 
-Of the 30 planted faults of `make mutants`, 23 are killed by their cases, 3
-are proved equivalent by eqy, 2 are waived with a reason and 2 survive as
-known issues (doc/mutants.rst).
+Of the 30 planted faults of `make mutants`, 23 are killed by their cases, 4
+are proved equivalent (3 by eqy and 1 by a miter proved with SymbiYosys), 2
+are waived with a reason and 1 survives as a known issue (doc/mutants.rst).
 
 ## Known issues
 
@@ -196,12 +196,10 @@ runs and reports without failing. Both lists are empty at present.
    about 9,800 cells with the sample window). The small build keeps its
    color tile buffers in flops and its depth-stencil buffers in 144
    half-used 32-word regfiles.
-7. Two planted faults survive. M17 sets the binner's `sent_r` to one at
-   reset, a value that is never read, so no test can kill it and eqy cannot
-   show it equivalent (two rows, M05 and M13, are already waived). M10
-   disables the blender's side-read fairness counter, and no test holds a
-   resolve read refused for the eight clocks that engage it. Both are marked
-   `known` in the table, and `make mutants` reports them without failing.
+7. One planted fault survives. M10 disables the blender's side-read
+   fairness counter, and no test holds a resolve read refused for the eight
+   clocks that engage it. It is marked `known` in the table, and
+   `make mutants` reports it without failing.
 8. The list manager proof reaches no write into a list chunk and no flush
    within its depth of 12, so its link and flush properties are not
    exercised. The second shader lane, tile ends and buffer turns of the
