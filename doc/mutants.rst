@@ -245,7 +245,7 @@ M06  setup              datapath  ``large random 7``                   killed   
 M07  raster             datapath  ``large single 1``                   killed      assertion
 M08  quad order         datapath  ``make test-quad-order``             killed      unit testbench check
 M09  depth stencil      datapath  ``large review_dr5 1``               killed      image or list check
-M10  blend              control   ``large blend_rgba8 1``              known
+M10  blend              control   ``large directed_side_read_wait 1``  killed      assertion
 M11  resolve writeback  control   ``large exhaustion 1``               killed      watchdog
 M13  binner             datapath  -                                    waived
 M14  tile scheduler     control   ``large single 1``                   killed      image or list check
@@ -268,20 +268,23 @@ M33  setup              datapath  ``large single 1``                   killed   
 M34  raster             datapath  ``large single 1``                   killed      image or list check
 ===  =================  ========  ===================================  ==========  ====================
 
-Of the 30 rows, 23 are killed, 4 are proved equivalent, 2 are waived and 1
-is a known survivor.
+Of the 30 rows, 24 are killed, 4 are proved equivalent and 2 are waived.
 
 M10 inverts the reset test of the blender's side-read fairness counter, so
-the counter never forces a waiting resolve read past the blend pipeline.
-Since the resolve reads each quad bank on its own grant, no test refuses a
-side read on every member for the eight clocks that engage the counter, and
-the assertion ``p_rd_wait_max`` of ``hy_blend.sv``, which would catch the
-fault, never sees the case. M10 survived ``large blend_rgba8 1``,
-``random 1``, ``overdraw 1``, ``review_dr22 1``, ``random_large 1``,
-``order_forward 1``, ``throughput 1``, ``backpressure 2`` and
-``small blend_rgba8 1`` (``dv/mutants/run.py`` on copies of its row). A
-directed test that holds blend traffic on the banks of a waiting resolve read
-is needed, and until then the row is marked ``known``.
+the counter stays at zero and never forces a waiting resolve read past the
+blend pipeline. It survived the cases it was first run against, because a
+resolve read is granted member by member and none of them refused every
+member for the eight clocks that engage the counter. The directed test
+``directed_side_read_wait`` was written for it. One tile holds 96 one-pixel
+triangles at the bank-0 quads (even quad column and row) of its upper half,
+and the shader model holds their responses until the last quad has been
+requested and then returns them in request order. They blend at one quad
+per clock while the resolve reads the empty lower half, so the bank-0
+member of a resolve square is refused until the counter forces it. The test
+requires a run of eight refused clocks, which it reaches in both builds. With
+M10 applied the run continues past nine clocks and the assertion
+``p_rd_wait_max`` of ``hy_blend.sv`` fails at clock 4,338 of the large build
+(``python3 dv/mutants/run.py M10 --record --make-jobs 2``, 384 s).
 
 M17 sets the binner emitter's ``sent_r`` to one at reset. The register is
 read only for a window that does not start a triangle. After reset the

@@ -157,9 +157,9 @@ following table.
 | Large | 96.3 %  | 96.4 %   | 90 %      | 357 of 357       |
 | Small | 96.4 %  | 96.7 %   | 90 %      | 355 of 355       |
 
-Of the 30 planted faults of `make mutants`, 23 are killed by their cases, 4
-are proved equivalent (3 by eqy and 1 by a miter proved with SymbiYosys), 2
-are waived with a reason and 1 survives as a known issue (doc/mutants.rst).
+Of the 30 planted faults of `make mutants`, 24 are killed by their cases, 4
+are proved equivalent (3 by eqy and 1 by a miter proved with SymbiYosys) and
+2 are waived with a reason (doc/mutants.rst).
 
 ## Known issues
 
@@ -196,40 +196,34 @@ runs and reports without failing. Both lists are empty at present.
    about 9,800 cells with the sample window). The small build keeps its
    color tile buffers in flops and its depth-stencil buffers in 144
    half-used 32-word regfiles.
-7. One planted fault survives. M10 disables the blender's side-read
-   fairness counter, and no test holds a resolve read refused for the eight
-   clocks that engage it. It is marked `known` in the table, and
-   `make mutants` reports it without failing.
-8. The list manager proof reaches no write into a list chunk and no flush
+7. The list manager proof reaches no write into a list chunk and no flush
    within its depth of 12, so its link and flush properties are not
    exercised. The second shader lane, tile ends and buffer turns of the
    ordering unit and the list manager's listed map are not proven.
-9. When a header write of the list manager is dropped after an AXI error and
+8. When a header write of the list manager is dropped after an AXI error and
    the stale header left in memory still looks consistent, the list manager
    appends to that stale list. The writes stay inside the heap, but two
    writes to one byte can then be outstanding together, which the
    specification rules out. The list manager's error runs of
    `make test-list-manager` that show only this fault are reported as known.
-10. The assertion that a reclaimed tile buffer has no pending triangle covers
-    the block and late counts only. The pending-triangle counts live inside
-    the rasterizer walk and are not visible where the buffer is claimed.
-11. The exhaustion sweep of `review_dr7` splits a triangle's entries at
-    positions 1, 2, 3, 4 and 6 of 7. Position 5 is not reached.
-12. The `counters` test compares quad counts exactly only in frames without
+9. The assertion that a reclaimed tile buffer has no pending triangle covers
+   the block and late counts only. The pending-triangle counts live inside
+   the rasterizer walk and are not visible where the buffer is claimed.
+10. The `counters` test compares quad counts exactly only in frames without
     late-tested or coarse-rejected quads, and checks them against bounds
     otherwise. The tiles-rendered and partial-render counters are modelled
     for single-pass frames only.
-13. The largest random frames are at the maximum render target in one
+11. The largest random frames are at the maximum render target in one
     direction only (for example 8161x32). A full 8192x8192 frame takes over
     8 million clocks and is not run.
-14. Header refills read a whole bus beat, and a neighbouring header in that
+12. Header refills read a whole bus beat, and a neighbouring header in that
     beat can have a write outstanding. The specification allows this (only
     used bytes are protected), so the testbench exempts list-manager reads
     from its byte-overlap check. An assertion in the list manager checks
     that no word kept from such a read has a write outstanding.
-15. A list entry past the heap end (a stale entry after a dropped write) is
+13. A list entry past the heap end (a stale entry after a dropped write) is
     read as a failed record, and LIST_CHAIN is also set for a header whose
     fields are inconsistent.
-16. `hy_list_manager_tags.sv` selects a reversed range when a set index has
+14. `hy_list_manager_tags.sv` selects a reversed range when a set index has
     no y bits (two sets), which slang rejects. Neither shipped build uses
     such a cache.
