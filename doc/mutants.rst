@@ -273,8 +273,8 @@ Of the 30 rows, 24 are killed, 4 are proved equivalent and 2 are waived.
 M10 inverts the reset test of the blender's side-read fairness counter, so
 the counter stays at zero and never forces a waiting resolve read past the
 blend pipeline. It survived the cases it was first run against, because a
-resolve read is granted member by member and none of them refused every
-member for the eight clocks that engage the counter. The directed test
+resolve read is granted member by member and none of those cases refused
+every member for the eight clocks that engage the counter. The directed test
 ``directed_side_read_wait`` was written for it. One tile holds 96 one-pixel
 triangles at the bank-0 quads (even quad column and row) of its upper half,
 and the shader model holds their responses until the last quad has been
@@ -282,9 +282,11 @@ requested and then returns them in request order. They blend at one quad
 per clock while the resolve reads the empty lower half, so the bank-0
 member of a resolve square is refused until the counter forces it. The test
 requires a run of eight refused clocks, which it reaches in both builds. With
-M10 applied the run continues past nine clocks and the assertion
-``p_rd_wait_max`` of ``hy_blend.sv`` fails at clock 4,338 of the large build
-(``python3 dv/mutants/run.py M10 --record --make-jobs 2``, 384 s).
+M10 applied the run reaches nine clocks and the assertion ``p_rd_wait_max``
+of ``hy_blend.sv`` fails at clock 4,338 of the large build
+(``python3 dv/mutants/run.py M10 --record --make-jobs 2``, 384 s). The same
+row run in the small build, from a copy of the table whose case names the
+small build, failed the same assertion at clock 4,476.
 
 M17 sets the binner emitter's ``sent_r`` to one at reset. The register is
 read only for a window that does not start a triangle. After reset the
@@ -296,10 +298,10 @@ triangle. That window either forms a beat, which sets ``sent_r``, or clears
 emitter from one walker, with descriptors, list manager room and later
 resets left free, and PDR proves in both builds that their ready, push and
 busy outputs and every pushed beat agree (``python3 dv/mutants/run.py M17
---record``, 43 s). k-induction (smtbmc with yices,
-depth 20) failed its induction step on the same miter, because a window
-stalled by list manager room keeps an unreachable difference alive for any
-depth, so it is not used. As a check of the harness, the fault that sets
+--record``, 43 s). k-induction (smtbmc with yices, depth 20) failed its
+induction step on the same miter, because a window stalled by list manager
+room keeps an unreachable difference alive for any depth, so it is not
+used. As a check of the harness, the fault that sets
 ``sent_r`` instead of clearing it at a first window without hits (line 103)
 was run through the same row type and found not equivalent.
 
