@@ -192,11 +192,11 @@ Verdict             Meaning                                           Kill
 ==================  ================================================  =========
 
 ``run.py --record`` writes killed, survived and equivalent verdicts into the
-status column. A survivor gets a new test, or is proved equivalent with eqy or
-a miter and marked ``equivalent``. At most two rows may be marked ``waived``, and
-each waiver is listed with its reason in the section below. The directed
-tests written for survivors are in ``dv/tb/tb_directed.cpp`` and run in
-``make test`` from ``dv/tests/cases/top.list``.
+status column. A survivor gets a new test, or is proved equivalent with eqy
+or a miter and marked ``equivalent``. At most two rows may be marked
+``waived``, and each waiver is listed with its reason in the section below.
+The directed tests written for survivors are in ``dv/tb/tb_directed.cpp``
+and run in ``make test`` from ``dv/tests/cases/top.list``.
 
 Continuous integration
 ======================
@@ -272,7 +272,9 @@ Of the 30 rows, 24 are killed, 4 are proved equivalent and 2 are waived.
 
 M10 inverts the reset test of the blender's side-read fairness counter, so
 the counter stays at zero and never forces a waiting resolve read past the
-blend pipeline. It survived the cases it was first run against, because a
+blend pipeline. It survived ``large blend_rgba8 1``, ``random 1``,
+``overdraw 1``, ``review_dr22 1``, ``random_large 1``, ``order_forward 1``,
+``throughput 1``, ``backpressure 2`` and ``small blend_rgba8 1``, because a
 resolve read is granted member by member and none of those cases refused
 every member for the eight clocks that engage the counter. The directed test
 ``directed_side_read_wait`` was written for it. One tile holds 96 one-pixel
