@@ -25,6 +25,8 @@ module hy_raster
     input  logic                    [    LANES-1:0]                  i_pend_dec_valid,
     input  logic                    [    LANES-1:0][      BUF_W-1:0] i_pend_dec_buf,
     input  logic                    [    LANES-1:0][BLOCK_IDX_W-1:0] i_pend_dec_blk,
+    output logic                    [TILE_BUFS-1:0][            7:0] o_pend_seq,
+    output logic                    [TILE_BUFS-1:0]                  o_pend_busy,
     output hy_raster_events_t                                        o_events
 );
 
@@ -81,6 +83,7 @@ module hy_raster
   logic                         int_dec_valid;
   logic       [      BUF_W-1:0] int_dec_buf;
   logic       [BLOCK_IDX_W-1:0] int_dec_blk;
+  logic       [            7:0] int_dec_seq;
 
   hy_raster_walk u_walk (
       .i_clk           (i_clk),
@@ -104,6 +107,9 @@ module hy_raster
       .i_int_dec_valid (int_dec_valid),
       .i_int_dec_buf   (int_dec_buf),
       .i_int_dec_blk   (int_dec_blk),
+      .i_int_dec_seq   (int_dec_seq),
+      .o_pend_seq      (o_pend_seq),
+      .o_pend_busy     (o_pend_busy),
       .o_reject        (o_events.coarse_reject)
   );
 
@@ -145,6 +151,7 @@ module hy_raster
       .o_int_dec_valid(int_dec_valid),
       .o_int_dec_buf  (int_dec_buf),
       .o_int_dec_blk  (int_dec_blk),
+      .o_int_dec_seq  (int_dec_seq),
       .o_empty_entry  (o_events.empty_entry),
       .o_quads        (o_events.quads)
   );

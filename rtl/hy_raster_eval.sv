@@ -21,6 +21,7 @@ module hy_raster_eval
     output logic                                   o_int_dec_valid,
     output logic       [                BUF_W-1:0] o_int_dec_buf,
     output logic       [          BLOCK_IDX_W-1:0] o_int_dec_blk,
+    output logic       [                      7:0] o_int_dec_seq,
     output logic                                   o_empty_entry,
     output logic       [$clog2(PIECE_QUADS+1)-1:0] o_quads
 );
@@ -400,6 +401,7 @@ module hy_raster_eval
   assign o_int_dec_valid = adv && e5_valid_r && e5_r.blk_end && !blk_had_r && !any_quad;
   assign o_int_dec_buf   = tri_e5.info.buf_id;
   assign o_int_dec_blk   = {e5_r.by, e5_r.bx};
+  assign o_int_dec_seq   = tri_e5.info.seq;
 
   // ==========================================================================
   // Counter events

@@ -30,6 +30,9 @@ module hy_raster_walk
     input  logic                                                i_int_dec_valid,
     input  logic             [      BUF_W-1:0]                  i_int_dec_buf,
     input  logic             [BLOCK_IDX_W-1:0]                  i_int_dec_blk,
+    input  logic             [            7:0]                  i_int_dec_seq,
+    output logic             [  TILE_BUFS-1:0][            7:0] o_pend_seq,
+    output logic             [  TILE_BUFS-1:0]                  o_pend_busy,
     output logic                                                o_reject
 );
 
@@ -384,6 +387,96 @@ module hy_raster_walk
     end
   end
 
+  // ==========================================================================
+  // Pending triangles per tile
+  // ==========================================================================
+
+  // The walk runs several tiles ahead of the buffer claims, so every buffer
+  // keeps the pending total of each tile accepted into it, oldest first. A
+  // returned quad is charged to the oldest tile, because earlier tiles'
+  // quads reach the depth test first and their empty blocks return from the
+  // evaluator before any later quad leaves it. An empty block names its
+  // tile.
+  localparam int PEND_TILES = 4;
+  localparam int TOTAL_W = PEND_W + BLOCK_IDX_W;
+  localparam int USED_W = $clog2(PEND_TILES + 1);
+
+  logic [TILE_BUFS-1:0][PEND_TILES-1:0][        7:0] tile_seq_r;
+  logic [TILE_BUFS-1:0][PEND_TILES-1:0][TOTAL_W-1:0] tile_total_r;
+  logic [TILE_BUFS-1:0][    USED_W-1:0]              tile_used_r;
+  logic [TILE_BUFS-1:0][PEND_TILES-1:0][        7:0] tile_seq_nxt;
+  logic [TILE_BUFS-1:0][PEND_TILES-1:0][TOTAL_W-1:0] tile_total_nxt;
+  logic [TILE_BUFS-1:0][    USED_W-1:0]              tile_used_nxt;
+  logic [TILE_BUFS-1:0]                              tile_overflow;
+
+  always_comb begin
+    tile_seq_nxt   = tile_seq_r;
+    tile_total_nxt = tile_total_r;
+    tile_used_nxt  = tile_used_r;
+    tile_overflow  = '0;
+    for (int b = 0; b < TILE_BUFS; b++) begin
+      logic [USED_W-1:0] used;
+      used = tile_used_r[b];
+
+      // Returns
+      for (int l = 0; l < LANES; l++) begin
+        if (i_pend_dec_valid[l] && i_pend_dec_buf[l] == BUF_W'(b)) begin
+          tile_total_nxt[b][0] = tile_total_nxt[b][0] - 1'b1;
+        end
+      end
+      for (int t = 0; t < PEND_TILES; t++) begin
+        if (i_int_dec_valid && i_int_dec_buf == BUF_W'(b) && USED_W'(t) < used &&
+            tile_seq_r[b][t] == i_int_dec_seq) begin
+          tile_total_nxt[b][t] = tile_total_nxt[b][t] - 1'b1;
+        end
+      end
+
+      // Finished oldest tile
+      if (used > USED_W'(1) && tile_total_nxt[b][0] == '0) begin
+        for (int t = 0; t < PEND_TILES - 1; t++) begin
+          tile_seq_nxt[b][t]   = tile_seq_nxt[b][t+1];
+          tile_total_nxt[b][t] = tile_total_nxt[b][t+1];
+        end
+        tile_total_nxt[b][PEND_TILES-1] = '0;
+        used                            = used - 1'b1;
+      end
+
+      // Accepted block
+      if (adv && accept && s3_buf == BUF_W'(b)) begin
+        if (used != '0 && tile_seq_nxt[b][used-1'b1] == s3_r.info.seq) begin
+          tile_total_nxt[b][used-1'b1] = tile_total_nxt[b][used-1'b1] + 1'b1;
+        end else if (used != USED_W'(PEND_TILES)) begin
+          tile_seq_nxt[b][used]   = s3_r.info.seq;
+          tile_total_nxt[b][used] = TOTAL_W'(1);
+          used                    = used + 1'b1;
+        end else begin
+          tile_overflow[b] = 1'b1;
+        end
+      end
+
+      tile_used_nxt[b] = used;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tile_seq_r   <= '0;
+      tile_total_r <= '0;
+      tile_used_r  <= '0;
+    end else begin
+      tile_seq_r   <= tile_seq_nxt;
+      tile_total_r <= tile_total_nxt;
+      tile_used_r  <= tile_used_nxt;
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < TILE_BUFS; b++) begin
+      o_pend_seq[b]  = tile_seq_r[b][0];
+      o_pend_busy[b] = (tile_total_r[b][0] != '0);
+    end
+  end
+
 `ifndef SYNTHESIS
   // ==========================================================================
   // Assertions
@@ -415,6 +508,33 @@ module hy_raster_walk
     @(posedge i_clk) disable iff (!i_rst_n) pend_full |-> !coarse_reject;
   endproperty
   assert property (p_full_count_not_rejected);
+
+  // The tile totals add up to the block counts
+  for (genvar b = 0; b < TILE_BUFS; b++) begin : g_total_check
+    logic [TOTAL_W-1:0] blocks_total;
+    logic [TOTAL_W-1:0] tiles_total;
+
+    always_comb begin
+      blocks_total = '0;
+      tiles_total  = '0;
+      for (int k = 0; k < BLOCKS; k++) begin
+        blocks_total = blocks_total + TOTAL_W'(pend_r[b][k]);
+      end
+      for (int t = 0; t < PEND_TILES; t++) begin
+        tiles_total = tiles_total + tile_total_r[b][t];
+      end
+    end
+
+    property p_pend_total;
+      @(posedge i_clk) disable iff (!i_rst_n) tiles_total == blocks_total;
+    endproperty
+    assert property (p_pend_total);
+
+    property p_tile_room;
+      @(posedge i_clk) disable iff (!i_rst_n) !tile_overflow[b];
+    endproperty
+    assert property (p_tile_room);
+  end
 
   property p_reject_pushed;
     @(posedge i_clk) disable iff (!i_rst_n) o_reject |-> (o_blk_push && o_blk.reject && !accept);

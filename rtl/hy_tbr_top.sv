@@ -373,6 +373,9 @@ module hy_tbr_top
   logic             [    LANES-1:0][      BUF_W-1:0] pend_dec_buf;
   logic             [    LANES-1:0][BLOCK_IDX_W-1:0] pend_dec_blk;
 
+  logic             [TILE_BUFS-1:0][            7:0] raster_pend_seq;
+  logic             [TILE_BUFS-1:0]                  raster_pend_busy;
+
   hy_raster u_raster (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -391,6 +394,8 @@ module hy_tbr_top
       .i_pend_dec_valid(pend_dec_valid),
       .i_pend_dec_buf  (pend_dec_buf),
       .i_pend_dec_blk  (pend_dec_blk),
+      .o_pend_seq      (raster_pend_seq),
+      .o_pend_busy     (raster_pend_busy),
       .o_events        (raster_events)
   );
 
@@ -835,17 +840,24 @@ module hy_tbr_top
   // Tile buffer claim
   // --------------------------------------------------------------------------
 
-  // Every quad of the buffer's previous tile has retired or been killed.
-  // The rasterizer's pending triangle counts are not visible here.
+  // Every quad of the buffer's previous tile has retired or been killed,
+  // and no triangle of an earlier tile is pending in the rasterizer. The
+  // rasterizer reports the oldest tile with pending triangles in each
+  // buffer, which may be the claiming tile or a later one.
   logic [BLOCKS-1:0] claim_blk_busy;
   logic [BLOCKS-1:0] claim_late_busy;
+  logic [       7:0] claim_pend_lag;
+  logic              claim_pend_idle;
 
-  assign claim_blk_busy  = blk_busy[tile_start.buf_id];
+  assign claim_blk_busy = blk_busy[tile_start.buf_id];
   assign claim_late_busy = late_busy[tile_start.buf_id];
+  assign claim_pend_lag = tile_start.seq - raster_pend_seq[tile_start.buf_id];
+  assign claim_pend_idle = !raster_pend_busy[tile_start.buf_id] || claim_pend_lag == '0 ||
+      claim_pend_lag[7];
 
   property p_claim_blocks_idle;
     @(posedge i_clk) disable iff (!i_rst_n)
-      tile_start_valid |-> claim_blk_busy == '0 && claim_late_busy == '0;
+      tile_start_valid |-> claim_blk_busy == '0 && claim_late_busy == '0 && claim_pend_idle;
   endproperty
   assert property (p_claim_blocks_idle);
 

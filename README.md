@@ -212,26 +212,23 @@ runs and reports without failing. Both lists are empty at present.
    writes to one byte can then be outstanding together, which the
    specification rules out. The list manager's error runs of
    `make test-list-manager` that show only this fault are reported as known.
-10. The assertion that a reclaimed tile buffer has no pending triangle covers
-    the block and late counts only. The pending-triangle counts live inside
-    the rasterizer walk and are not visible where the buffer is claimed.
-11. The exhaustion sweep of `review_dr7` splits a triangle's entries at
+10. The exhaustion sweep of `review_dr7` splits a triangle's entries at
     positions 1, 2, 3, 4 and 6 of 7. Position 5 is not reached.
-12. The `counters` test compares quad counts exactly only in frames without
+11. The `counters` test compares quad counts exactly only in frames without
     late-tested or coarse-rejected quads, and checks them against bounds
     otherwise. The tiles-rendered and partial-render counters are modelled
     for single-pass frames only.
-13. The largest random frames are at the maximum render target in one
+12. The largest random frames are at the maximum render target in one
     direction only (for example 8161x32). A full 8192x8192 frame takes over
     8 million clocks and is not run.
-14. Header refills read a whole bus beat, and a neighbouring header in that
+13. Header refills read a whole bus beat, and a neighbouring header in that
     beat can have a write outstanding. The specification allows this (only
     used bytes are protected), so the testbench exempts list-manager reads
     from its byte-overlap check. An assertion in the list manager checks
     that no word kept from such a read has a write outstanding.
-15. A list entry past the heap end (a stale entry after a dropped write) is
+14. A list entry past the heap end (a stale entry after a dropped write) is
     read as a failed record, and LIST_CHAIN is also set for a header whose
     fields are inconsistent.
-16. `hy_list_manager_tags.sv` selects a reversed range when a set index has
+15. `hy_list_manager_tags.sv` selects a reversed range when a set index has
     no y bits (two sets), which slang rejects. Neither shipped build uses
     such a cache.
