@@ -206,9 +206,6 @@ runs and reports without failing. Both lists are empty at present.
    writes to one byte can then be outstanding together, which the
    specification rules out. The list manager's error runs of
    `make test-list-manager` that show only this fault are reported as known.
-9. The assertion that a reclaimed tile buffer has no pending triangle covers
-   the block and late counts only. The pending-triangle counts live inside
-   the rasterizer walk and are not visible where the buffer is claimed.
 10. The `counters` test compares quad counts exactly only in frames without
     late-tested or coarse-rejected quads, and checks them against bounds
     otherwise. The tiles-rendered and partial-render counters are modelled
