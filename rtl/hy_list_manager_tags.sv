@@ -49,7 +49,6 @@ module hy_list_manager_tags
   // Low x and y bits side by side, so any block of tiles up to the cache
   // size in each bank lands in distinct sets
   localparam int SET_X_W = (SET_W + 1) / 2;
-  localparam int SET_Y_W = SET_W - SET_X_W;
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [SET_W-1:0] set_index(hy_lm_key_t key);
@@ -64,10 +63,9 @@ module hy_list_manager_tags
       lx = local_key[6:0];
       ly = local_key[13:7];
     end
-    if (SET_Y_W == 0) begin
-      return SET_W'(lx);
-    end
-    return SET_W'({ly[SET_Y_W-1:0], lx[SET_X_W-1:0]});
+    // The index is cut from the low end, so y bits drop out first. A single
+    // set has only index 0.
+    return SET_W'({ly, lx[SET_X_W-1:0]}) & SET_W'(SETS - 1);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -261,6 +259,8 @@ module hy_list_manager_tags
     else $fatal(1, "hy_list_manager_tags: too many lines per bank");
     assert (LINES >= 2)
     else $fatal(1, "hy_list_manager_tags: fewer than two lines per bank");
+    assert ((SETS & (SETS - 1)) == 0)
+    else $fatal(1, "hy_list_manager_tags: set count not a power of two");
   end
 
   // A slot is freed only after its write response and its waiting refill

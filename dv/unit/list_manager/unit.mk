@@ -25,6 +25,10 @@ LM_WAYS_s4w2  := 2
 LM_SETS_s16w2 := 16
 LM_WAYS_s16w2 := 2
 
+# Sets and ways that slang must elaborate, from one set to the largest
+# cache a bank can address
+LM_ELAB   := 1:2 2:1 2:2 4:1 4:2 16:2 64:4 256:1
+
 LM_SEEDS  ?= 1 2 3 4 5 6
 LM_SHARED_SEEDS ?= 1 2 3
 LM_ERROR_SEEDS ?= 1 2 3 4 5 6
@@ -57,6 +61,17 @@ LM_BINS := $(foreach b,$(BUILDS),$(foreach c,$(LM_CONFIGS),$(LM_OUT)/$(b)_$(c)/t
 # of that kind is reported as a known issue without failing.
 test-list-manager: $(LM_BINS)
 	@fail=0; \
+	for b in $(BUILDS); do \
+	  for c in $(LM_ELAB); do \
+	    define=""; [ $$b = small ] && define=-DHY_SMALL; \
+	    if $(SLANG) -q $$define --top hy_list_manager \
+	         -G SETS=$${c%%:*} -G WAYS=$${c##*:} $(filter rtl/%,$(LM_RTL)); then \
+	      echo "PASS slang $$b sets $${c%%:*} ways $${c##*:}"; \
+	    else \
+	      echo "FAIL slang $$b sets $${c%%:*} ways $${c##*:}"; fail=1; \
+	    fi; \
+	  done; \
+	done; \
 	for bin in $(LM_BINS); do \
 	  extra=""; \
 	  case $$bin in *_s2w1/*) extra="--min-rewrites=1";; esac; \

@@ -232,6 +232,3 @@ runs and reports without failing. Both lists are empty at present.
 15. A list entry past the heap end (a stale entry after a dropped write) is
     read as a failed record, and LIST_CHAIN is also set for a header whose
     fields are inconsistent.
-16. `hy_list_manager_tags.sv` selects a reversed range when a set index has
-    no y bits (two sets), which slang rejects. Neither shipped build uses
-    such a cache.
