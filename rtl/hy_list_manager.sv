@@ -93,6 +93,7 @@ module hy_list_manager
   logic                 lk_commit;
   logic   [CHUNK_W-1:0] rec_chunk;
   logic   [       31:0] beat_value;
+  logic                 drop_valid;
   logic                 take;
   logic   [        1:0] take_alloc;
   logic   [        1:0] take_entries;
@@ -104,7 +105,7 @@ module hy_list_manager
   assign fits         = ({1'b0, ptr_r} + (CHUNK_W + 1)'(reserved_r) + (CHUNK_W + 1)'(beat_need))
                      <= {1'b0, heap_chunks};
 
-  assign o_bin_ready = (state_r == ST_BIN) && !exhausted_r && fits
+  assign o_bin_ready = (state_r == ST_BIN) && !exhausted_r && fits && !drop_valid
                     && (i_bin.rec_valid || has_rec_r)
                     && (!i_bin.rec_valid || rec_ready)
                     && (!lk_valid_r || lk_commit);
@@ -186,7 +187,64 @@ module hy_list_manager
     end
   end
 
-  assign lk_commit = lk_valid_r && can_commit && !queue_full;
+  // ==========================================================================
+  // Listed bit drops
+  // ==========================================================================
+
+  // A tile whose header write failed loses its list for the rest of the
+  // pass. The drop reads the listed word in one clock and clears the bit in
+  // the next, and a lookup held over it reads its own word again then.
+  logic                    drop_read;
+  logic                    drop_stage_r;
+  logic       [SLOT_W-1:0] drop_slot;
+  logic       [SLOT_W-1:0] drop_slot_r;
+  hy_lm_key_t              drop_key;
+  hy_lm_key_t              drop_key_r;
+  logic                    drop_live;
+  logic                    map_rd_en;
+  logic       [       1:0] map_rd_valid;
+  hy_lm_key_t [       1:0] map_rd_key;
+  logic       [       1:0] map_lk_valid;
+  hy_lm_key_t [       1:0] map_lk_key;
+
+  assign drop_read = drop_valid && !drop_stage_r && (state_r != ST_RESET);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_stage_r <= 1'b0;
+    end else begin
+      drop_stage_r <= drop_read;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (drop_read) begin
+      drop_slot_r <= drop_slot;
+      drop_key_r  <= drop_key;
+    end
+  end
+
+  always_comb begin
+    map_rd_en    = accept;
+    map_rd_valid = i_bin.ent_valid;
+    map_rd_key   = in_key;
+    map_lk_valid = lk_valid_r ? lk_lane_r : 2'b00;
+    map_lk_key   = lk_key_r;
+    if (drop_read) begin
+      map_rd_en    = 1'b1;
+      map_rd_valid = 2'b01;
+      map_rd_key   = {drop_key, drop_key};
+    end
+    if (drop_stage_r) begin
+      map_rd_en    = lk_valid_r;
+      map_rd_valid = lk_lane_r;
+      map_rd_key   = lk_key_r;
+      map_lk_valid = 2'b01;
+      map_lk_key   = {drop_key_r, drop_key_r};
+    end
+  end
+
+  assign lk_commit = lk_valid_r && can_commit && !queue_full && !drop_stage_r;
 
   always_comb begin
     for (int l = 0; l < 2; l++) begin
@@ -200,13 +258,14 @@ module hy_list_manager
   hy_list_manager_map u_map (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_rd_en     (accept),
-      .i_rd_valid  (i_bin.ent_valid),
-      .i_rd_key    (in_key),
-      .i_lk_valid  (lk_valid_r ? lk_lane_r : 2'b00),
-      .i_lk_key    (lk_key_r),
+      .i_rd_en     (map_rd_en),
+      .i_rd_valid  (map_rd_valid),
+      .i_rd_key    (map_rd_key),
+      .i_lk_valid  (map_lk_valid),
+      .i_lk_key    (map_lk_key),
       .o_listed    (listed),
       .i_set       (map_set),
+      .i_drop      (drop_stage_r && drop_live),
       .i_clear     (map_clear),
       .o_clear_busy(map_clear_busy),
       .i_map_rd    (i_map_rd),
@@ -217,9 +276,11 @@ module hy_list_manager
 
   logic                     b_slot_valid;
   logic       [ SLOT_W-1:0] b_slot;
+  logic                     wr_err;
   logic                     unpin_valid;
   logic       [ SLOT_W-1:0] unpin_slot;
   logic       [  SLOTS-1:0] slot_done;
+  logic       [  SLOTS-1:0] slot_err;
   logic       [FLUSH_W-1:0] flush_idx_r;
   logic                     flush_line_valid;
   hy_lm_key_t               flush_key;
@@ -239,9 +300,17 @@ module hy_list_manager
       .i_commit          (lk_commit),
       .i_b_done_valid    (b_slot_valid),
       .i_b_done_slot     (b_slot),
+      .i_b_done_err      (wr_err),
       .i_unpin_valid     (unpin_valid),
       .i_unpin_slot      (unpin_slot),
       .o_slot_done       (slot_done),
+      .o_slot_err        (slot_err),
+      .o_drop_valid      (drop_valid),
+      .o_drop_slot       (drop_slot),
+      .o_drop_key        (drop_key),
+      .o_drop_live       (drop_live),
+      .i_drop_done       (drop_stage_r),
+      .i_drop_done_slot  (drop_slot_r),
       .i_flush_bank      (flush_idx_r[FLUSH_W-1:FLUSH_W-2]),
       .i_flush_line      (flush_idx_r[FLUSH_W-3:0]),
       .o_flush_valid     (flush_line_valid),
@@ -288,6 +357,7 @@ module hy_list_manager
       .o_head_err      (q_head_err),
       .i_pop           (q_pop),
       .i_slot_done     (slot_done),
+      .i_slot_err      (slot_err),
       .o_unpin_valid   (unpin_valid),
       .o_unpin_slot    (unpin_slot),
       .o_ar_valid      (o_ar_valid),
@@ -357,7 +427,6 @@ module hy_list_manager
   // Write port
   // ==========================================================================
 
-  logic wr_err;
   logic wr_idle;
 
   hy_list_manager_wr u_wr (
@@ -420,7 +489,7 @@ module hy_list_manager
           end
         end
         ST_WAIT: begin
-          if (app_idle && wr_idle) begin
+          if (app_idle && wr_idle && !drop_valid && !drop_stage_r) begin
             state_r      <= ST_STOP;
             o_flush_done <= 1'b1;
           end
@@ -550,6 +619,7 @@ module hy_list_manager
   beat_t [   SHADOW-1:0]                shadow_beat_r;
   logic  [   SHADOW-1:0][          7:0] shadow_len_r;
   logic  [   SHADOW-1:0][HDR_WORDS-1:0] shadow_words_r;
+  logic  [   SHADOW-1:0][AXI_STRBW-1:0] shadow_strb_r;
   logic  [ SHADOW_W-1:0]                shadow_aw_r;
   logic  [ SHADOW_W-1:0]                shadow_w_r;
   logic  [ SHADOW_W-1:0]                shadow_b_r;
@@ -604,6 +674,7 @@ module hy_list_manager
       if (o_w_valid && i_w_ready) begin
         if (!shadow_data_r[shadow_w_r] || !shadow_valid_r[shadow_w_r]) begin
           shadow_words_r[shadow_w_r] <= w_words;
+          shadow_strb_r[shadow_w_r]  <= o_w.strb;
         end
         shadow_data_r[shadow_w_r] <= 1'b1;
         if (o_w.last) begin
@@ -639,6 +710,38 @@ module hy_list_manager
       !(o_aw_valid && i_aw_ready && shadow_valid_r[shadow_aw_r]);
   endproperty
   assert property (p_shadow_room);
+
+  // --------------------------------------------------------------------------
+  // Two writes to one byte
+  // --------------------------------------------------------------------------
+
+  // Checked at the first data beat of each write against every earlier
+  // write still waiting for its response. Records write whole beats, so
+  // the first beat's strobes stand for all of them.
+  logic w_first;
+  logic w_byte_busy;
+
+  assign w_first = o_w_valid && i_w_ready && !shadow_data_r[shadow_w_r];
+
+  always_comb begin
+    beat_t first;
+    beat_t last;
+    first       = shadow_beat_r[shadow_w_r];
+    last        = first + beat_t'(shadow_len_r[shadow_w_r]);
+    w_byte_busy = 1'b0;
+    for (int i = 0; i < SHADOW; i++) begin
+      if (SHADOW_W'(i) != shadow_w_r && shadow_valid_r[i] && shadow_data_r[i]
+          && first <= shadow_beat_r[i] + beat_t'(shadow_len_r[i]) && shadow_beat_r[i] <= last
+          && (shadow_strb_r[i] & o_w.strb) != '0) begin
+        w_byte_busy = 1'b1;
+      end
+    end
+  end
+
+  property p_no_byte_written_twice;
+    @(posedge i_clk) disable iff (!i_rst_n) w_first |-> !w_byte_busy;
+  endproperty
+  assert property (p_no_byte_written_twice);
 
   // --------------------------------------------------------------------------
   // Write regions

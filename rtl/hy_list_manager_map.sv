@@ -14,11 +14,13 @@ module hy_list_manager_map
     input logic       [1:0] i_rd_valid,
     input hy_lm_key_t [1:0] i_rd_key,
 
-    // Result and first-touch set, at the lookup stage
+    // Result and first-touch set, at the lookup stage. A drop clears the
+    // bit of lane 0 instead.
     input  logic       [1:0] i_lk_valid,
     input  hy_lm_key_t [1:0] i_lk_key,
     output logic       [1:0] o_listed,
     input  logic       [1:0] i_set,
+    input  logic             i_drop,
 
     input  logic i_clear,
     output logic o_clear_busy,
@@ -136,10 +138,13 @@ module hy_list_manager_map
     end
 
     always_comb begin
-      wr_en[b]    = clear_busy_r || (lk_hit && i_set[lk_lane]);
+      wr_en[b]    = clear_busy_r || (lk_hit && (i_set[lk_lane] || i_drop));
       wr_group[b] = lk_group;
       wr_addr[b]  = lk_addr;
       wr_data[b]  = word_now[b] | (32'd1 << bit_index(i_lk_key[lk_lane]));
+      if (i_drop) begin
+        wr_data[b] = word_now[b] & ~(32'd1 << bit_index(i_lk_key[lk_lane]));
+      end
       if (clear_busy_r) begin
         wr_addr[b] = clear_addr_r;
         wr_data[b] = '0;
@@ -231,14 +236,19 @@ module hy_list_manager_map
   assert property (p_lanes_split_banks);
 
   property p_no_lookup_while_clearing;
-    @(posedge i_clk) disable iff (!i_rst_n) clear_busy_r |-> !i_rd_en && (i_set == '0);
+    @(posedge i_clk) disable iff (!i_rst_n) clear_busy_r |-> !i_rd_en && (i_set == '0) && !i_drop;
   endproperty
   assert property (p_no_lookup_while_clearing);
 
   property p_map_read_stopped;
-    @(posedge i_clk) disable iff (!i_rst_n) i_map_rd |-> !i_rd_en && (i_set == '0);
+    @(posedge i_clk) disable iff (!i_rst_n) i_map_rd |-> !i_rd_en && (i_set == '0) && !i_drop;
   endproperty
   assert property (p_map_read_stopped);
+
+  property p_drop_alone;
+    @(posedge i_clk) disable iff (!i_rst_n) i_drop |-> (i_lk_valid == 2'b01) && (i_set == '0);
+  endproperty
+  assert property (p_drop_alone);
 `endif
 
 endmodule

@@ -25,6 +25,7 @@ module hy_list_manager_queue
     input  logic              i_pop,
 
     input  logic [ SLOTS-1:0] i_slot_done,
+    input  logic [ SLOTS-1:0] i_slot_err,
     output logic              o_unpin_valid,
     output logic [SLOT_W-1:0] o_unpin_slot,
 
@@ -184,9 +185,16 @@ module hy_list_manager_queue
                      || (r_header_word[31:0] > 32'(r_header_word[59:32]))
                      || (r_header_word[59:32] >= 28'(i_chunks_used));
 
+  // A refill that waited for a failed eviction write reads a stale header,
+  // so the failure is kept from the read address on
   always_ff @(posedge i_clk) begin
     if (i_push) begin
       q_item_r[q_tail_r] <= i_push_item;
+      q_err_r[q_tail_r]  <= '0;
+    end
+    if (ar_take) begin
+      q_err_r[q_rf_ptr_r][rf_lane] <= rf_lanes[rf_lane].wait_valid
+                                   && i_slot_err[rf_lanes[rf_lane].wait_slot];
     end
     if (i_r_valid) begin
       q_refill_r[track_head.slot][track_head.lane] <= '{
@@ -194,7 +202,8 @@ module hy_list_manager_queue
           tail: r_header_word[32+CHUNK_W-1:32],
           fill: r_header_word[63:60]
       };
-      q_err_r[track_head.slot][track_head.lane] <= i_r.resp[1] || r_header_bad;
+      q_err_r[track_head.slot][track_head.lane] <= q_err_r[track_head.slot][track_head.lane]
+                                                || i_r.resp[1] || r_header_bad;
     end
   end
 

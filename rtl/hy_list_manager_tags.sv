@@ -25,9 +25,18 @@ module hy_list_manager_tags
 
     input  logic              i_b_done_valid,
     input  logic [SLOT_W-1:0] i_b_done_slot,
+    input  logic              i_b_done_err,
     input  logic              i_unpin_valid,
     input  logic [SLOT_W-1:0] i_unpin_slot,
     output logic [ SLOTS-1:0] o_slot_done,
+    output logic [ SLOTS-1:0] o_slot_err,
+
+    output logic                    o_drop_valid,
+    output logic       [SLOT_W-1:0] o_drop_slot,
+    output hy_lm_key_t              o_drop_key,
+    output logic                    o_drop_live,
+    input  logic                    i_drop_done,
+    input  logic       [SLOT_W-1:0] i_drop_done_slot,
 
     input  logic       [         1:0] i_flush_bank,
     input  logic       [LINE_A_W-1:0] i_flush_line,
@@ -78,11 +87,33 @@ module hy_list_manager_tags
   // A refill never reads a header while its eviction write is outstanding.
   logic       [SLOTS-1:0] slot_busy_r;
   logic       [SLOTS-1:0] slot_done_r;
+  logic       [SLOTS-1:0] slot_err_r;
   logic       [SLOTS-1:0] slot_pinned_r;
   logic       [SLOTS-1:0] slot_live_r;
   hy_lm_key_t [SLOTS-1:0] slot_key_r;
+  logic       [SLOTS-1:0] slot_lost;
 
   assign o_slot_done = slot_done_r;
+  assign o_slot_err  = slot_err_r;
+
+  // A header whose write failed is stale in memory. Its slot is held until
+  // a lookup of the tile claims it or the tile's listed bit is dropped, so
+  // no later lookup can refill from the stale header.
+  assign slot_lost   = slot_busy_r & slot_done_r & slot_err_r & slot_live_r;
+
+  always_comb begin
+    o_drop_valid = 1'b0;
+    o_drop_slot  = '0;
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      if (slot_lost[s]) begin
+        o_drop_valid = 1'b1;
+        o_drop_slot  = SLOT_W'(s);
+      end
+    end
+  end
+
+  assign o_drop_key  = slot_key_r[o_drop_slot];
+  assign o_drop_live = slot_live_r[i_drop_done_slot];
 
   // ==========================================================================
   // Lookup
@@ -167,6 +198,11 @@ module hy_list_manager_tags
       end
       o_lane[l].wait_valid = lane_match[l] && !slot_done_r[lane_match_slot[l]];
       o_lane[l].wait_slot  = lane_match_slot[l];
+
+      // Refill from a failed header write
+      if (lane_match[l] && slot_done_r[lane_match_slot[l]] && slot_err_r[lane_match_slot[l]]) begin
+        o_lane[l].kind = KIND_FRESH;
+      end
     end
   end
 
@@ -205,16 +241,21 @@ module hy_list_manager_tags
     if (!i_rst_n || i_clear) begin
       slot_busy_r   <= '0;
       slot_done_r   <= '0;
+      slot_err_r    <= '0;
       slot_pinned_r <= '0;
       slot_live_r   <= '0;
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
-        if (slot_busy_r[s] && slot_done_r[s] && !slot_pinned_r[s]) begin
+        if (slot_busy_r[s] && slot_done_r[s] && !slot_pinned_r[s] && !slot_lost[s]) begin
           slot_busy_r[s] <= 1'b0;
         end
       end
+      if (i_drop_done) begin
+        slot_busy_r[i_drop_done_slot] <= 1'b0;
+      end
       if (i_b_done_valid) begin
         slot_done_r[i_b_done_slot] <= 1'b1;
+        slot_err_r[i_b_done_slot]  <= i_b_done_err;
       end
       if (i_unpin_valid) begin
         slot_pinned_r[i_unpin_slot] <= 1'b0;
@@ -228,6 +269,7 @@ module hy_list_manager_tags
           if (lane_alloc[l]) begin
             slot_busy_r[lane_slot[l]]   <= 1'b1;
             slot_done_r[lane_slot[l]]   <= 1'b0;
+            slot_err_r[lane_slot[l]]    <= 1'b0;
             slot_pinned_r[lane_slot[l]] <= 1'b0;
             slot_live_r[lane_slot[l]]   <= 1'b1;
           end

@@ -44,6 +44,7 @@ struct Options {
   double   min_rate   = 0.0;    // entries per clock the rate run must reach
   int      write_errors = 0;    // writes answered SLVERR and dropped, percent
   int      min_stale_reads = 0; // header beats read back with a dropped header
+  int      min_stale_touches = 0; // entries for a tile whose last header write was dropped
   bool     verbose    = false;
 };
 
@@ -200,7 +201,7 @@ class Bench {
   int                  exhaustions_ = 0;
   uint64_t             writes_seen_ = 0, partial_beats_ = 0, rewrites_ = 0;
   uint64_t             shared_reads_ = 0;
-  uint64_t             failed_writes_ = 0, stale_reads_ = 0;
+  uint64_t             failed_writes_ = 0, stale_reads_ = 0, stale_touches_ = 0;
   bool                 axi_err_seen_ = false;
   std::set<uint64_t>   dropped_headers_;
   std::set<uint64_t>   heap_beats_;
@@ -702,6 +703,10 @@ int Bench::run() {
                 (unsigned long long)model_.chunks, (unsigned long long)model_.need(beat),
                 (unsigned long long)chunks);
           model_.accept(beat);
+          for (int l = 0; l < beat.entries; l++) {
+            uint64_t hdr = (beat.key[l] >> 16 ? group_base_ : tile_base_) + 8 * uint64_t(beat.key[l] & 0xffff);
+            if (dropped_headers_.count(hdr)) stale_touches_++;
+          }
           if (b == rate_start_) first_accept_ = now_;
           if (b >= rate_start_) accepted_beats_++;
           last_accept_ = now_;
@@ -733,6 +738,8 @@ int Bench::run() {
         "only %llu header reads of a beat with a write outstanding", (unsigned long long)shared_reads_);
   CHECK(stale_reads_ >= uint64_t(opt_.min_stale_reads), "only %llu header beats read back with a stale header",
         (unsigned long long)stale_reads_);
+  CHECK(stale_touches_ >= uint64_t(opt_.min_stale_touches),
+        "only %llu entries for tiles whose header write was dropped", (unsigned long long)stale_touches_);
   CHECK(axi_err_seen_ == (failed_writes_ != 0), "error flag %d after %llu failed writes", int(axi_err_seen_),
         (unsigned long long)failed_writes_);
   if (opt_.rate) {
@@ -744,11 +751,13 @@ int Bench::run() {
   }
   std::printf("seed %llu: %d frames, %d exhaustions, %llu writes (%llu partial beats, %llu beats rewritten), "
               "%llu header reads beside an outstanding write, %llu failed writes, %llu stale header beats read, "
+              "%llu entries after a dropped header, "
               "%llu clocks, %d errors\n",
               (unsigned long long)opt_.seed, opt_.frames, exhaustions_, (unsigned long long)writes_seen_,
               (unsigned long long)partial_beats_, (unsigned long long)rewrites_,
               (unsigned long long)shared_reads_, (unsigned long long)failed_writes_,
-              (unsigned long long)stale_reads_, (unsigned long long)now_, g_errors);
+              (unsigned long long)stale_reads_, (unsigned long long)stale_touches_, (unsigned long long)now_,
+              g_errors);
   return g_errors ? 1 : 0;
 }
 
@@ -780,6 +789,7 @@ int main(int argc, char** argv) {
     else if (const char* v = value("--min-rate=")) opt.min_rate = std::atof(v);
     else if (const char* v = value("--write-errors=")) opt.write_errors = std::atoi(v);
     else if (const char* v = value("--min-stale-reads=")) opt.min_stale_reads = std::atoi(v);
+    else if (const char* v = value("--min-stale-touches=")) opt.min_stale_touches = std::atoi(v);
     else if (arg == "--verbose") opt.verbose = true;
     else if (arg[0] != '+') {
       std::printf("unknown option %s\n", arg.c_str());

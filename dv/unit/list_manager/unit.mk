@@ -54,11 +54,10 @@ LM_BINS := $(foreach b,$(BUILDS),$(foreach c,$(LM_CONFIGS),$(LM_OUT)/$(b)_$(c)/t
 # rate run must take a two-entry beat every clock once the tiles hit.
 # The shared runs draw neighbouring tiles, so header refills read beats
 # whose other headers are still being written, and must see that case.
-# The error runs drop a fifth of the writes, so refills read stale headers,
-# and every write must still fall inside the heap or the header tables. A
-# stale header that still looks consistent is appended to, and its writes
-# can meet outstanding writes to the same bytes. A run whose only errors are
-# of that kind is reported as a known issue without failing.
+# The error runs drop a fifth of the writes, and each must touch a tile
+# again after its header write was dropped. Every write must still fall
+# inside the heap or the header tables, and no byte may be written while an
+# earlier write to it is outstanding.
 test-list-manager: $(LM_BINS)
 	@fail=0; \
 	for b in $(BUILDS); do \
@@ -97,14 +96,9 @@ test-list-manager: $(LM_BINS)
 	for bin in $(filter %_s2w1/tb_list_manager %_s4w2/tb_list_manager,$(LM_BINS)); do \
 	  for seed in $(LM_ERROR_SEEDS); do \
 	    log=$$bin.errors$$seed.log; \
-	    stale=""; \
-	    case $$bin in *_s2w1/*) stale="--min-stale-reads=1";; esac; \
-	    if $$bin --seed=$$seed --frames=3 --triangles=1500 --write-errors=20 $$stale \
+	    if $$bin --seed=$$seed --frames=3 --triangles=1500 --write-errors=20 --min-stale-touches=1 \
 	         $(LM_RUN) > $$log 2>&1; then \
 	      echo "PASS $$bin errors seed $$seed: $$(tail -1 $$log)"; \
-	    elif grep -q 'written twice while outstanding' $$log \
-	         && ! grep -v 'written twice while outstanding' $$log | grep -q 'ERROR\|%Error'; then \
-	      echo "KNOWN $$bin errors seed $$seed: $$(grep -c 'written twice' $$log) bytes written twice"; \
 	    else \
 	      echo "FAIL $$bin errors seed $$seed (log $$log)"; tail -5 $$log; fail=1; \
 	    fi; \

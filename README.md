@@ -206,12 +206,6 @@ runs and reports without failing. Both lists are empty at present.
    within its depth of 12, so its link and flush properties are not
    exercised. The second shader lane, tile ends and buffer turns of the
    ordering unit and the list manager's listed map are not proven.
-9. When a header write of the list manager is dropped after an AXI error and
-   the stale header left in memory still looks consistent, the list manager
-   appends to that stale list. The writes stay inside the heap, but two
-   writes to one byte can then be outstanding together, which the
-   specification rules out. The list manager's error runs of
-   `make test-list-manager` that show only this fault are reported as known.
 10. The assertion that a reclaimed tile buffer has no pending triangle covers
     the block and late counts only. The pending-triangle counts live inside
     the rasterizer walk and are not visible where the buffer is claimed.
