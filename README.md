@@ -200,12 +200,6 @@ runs and reports without failing. Both lists are empty at present.
    within its depth of 12, so its link and flush properties are not
    exercised. The second shader lane, tile ends and buffer turns of the
    ordering unit and the list manager's listed map are not proven.
-8. When a header write of the list manager is dropped after an AXI error and
-   the stale header left in memory still looks consistent, the list manager
-   appends to that stale list. The writes stay inside the heap, but two
-   writes to one byte can then be outstanding together, which the
-   specification rules out. The list manager's error runs of
-   `make test-list-manager` that show only this fault are reported as known.
 10. The `counters` test compares quad counts exactly only in frames without
     late-tested or coarse-rejected quads, and checks them against bounds
     otherwise. The tiles-rendered and partial-render counters are modelled
@@ -221,6 +215,3 @@ runs and reports without failing. Both lists are empty at present.
 13. A list entry past the heap end (a stale entry after a dropped write) is
     read as a failed record, and LIST_CHAIN is also set for a header whose
     fields are inconsistent.
-14. `hy_list_manager_tags.sv` selects a reversed range when a set index has
-    no y bits (two sets), which slang rejects. Neither shipped build uses
-    such a cache.
