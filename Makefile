@@ -14,10 +14,25 @@ VERIBLE    ?= verible-verilog-format
 VLT_FLAGS  := --lint-only -Wall --top-module hy_tbr_top rtl/hy_lint.vlt
 RTL_FILES  := $(wildcard rtl/*.sv rtl/macros/*.sv)
 
-.PHONY: all lint format-check elab test model mutants clean $(addprefix lint-,$(BUILDS)) \
+.PHONY: all ci lint format-check elab test model mutants clean FORCE $(addprefix lint-,$(BUILDS)) \
         $(addprefix elab-,$(BUILDS))
 
 all: lint test elab coverage formal mutants
+
+# The same stages for a parallel make. Goals start in this order, so the
+# top-level builds and the stages with the longest runs go first.
+ci: $(foreach b,$(BUILDS),$(BUILD)/tb_$(b)/Vhy_tbr_top $(BUILD)/cov_$(b)/Vhy_tbr_top) \
+    mutants coverage test-top measure test formal lint elab
+
+# The runs of a stage go through a make of their own, which shares the job
+# slots of a parallel make or else takes $(1) of them
+run_make    = @+$(MAKE) --no-print-directory $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(1)) $(2)
+
+# Words in the order of their first mention
+uniq        = $(if $(1),$(firstword $(1)) $(call uniq,$(filter-out $(firstword $(1)),$(1))))
+
+# A target that lists FORCE is remade on every run
+FORCE:
 
 # ----------------------------------------------------------------------------
 # Lint

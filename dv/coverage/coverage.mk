@@ -29,42 +29,48 @@ $(foreach b,$(BUILDS),$(eval $(call COV_BUILD,$(b))))
 # Runs
 # ----------------------------------------------------------------------------
 
-# Every run of the two lists writes its own counts, and a run that fails or
-# writes no file fails the target
-define COV_RUN
-	@rm -rf $(BUILD)/cov_$(1)/dat $(BUILD)/cov_$(1)/logs
-	@mkdir -p $(BUILD)/cov_$(1)/dat $(BUILD)/cov_$(1)/logs
-	@cat $(TB_CASES)/review.list $(TB_CASES)/top.list | grep -v '^#' | awk 'NF == 2' | \
-	  xargs -r -P $(TB_JOBS) -L 1 sh -c 'timeout 900 $(BUILD)/cov_$(1)/Vhy_tbr_top $(TB_RUN) \
-	    +verilator+seed+$$1 +verilator+coverage+file+$(BUILD)/cov_$(1)/dat/$$0_$$1.dat \
-	    +test=$$0 +seed=$$1 > $(BUILD)/cov_$(1)/logs/$$0_$$1.log 2>&1; \
-	    tail -n 1 $(BUILD)/cov_$(1)/logs/$$0_$$1.log | grep -q "^PASS" && \
-	    [ -s $(BUILD)/cov_$(1)/dat/$$0_$$1.dat ] && echo "PASS cov_$(1) $$0 $$1" || \
-	    echo "FAIL cov_$(1) $$0 $$1 (see $(BUILD)/cov_$(1)/logs/$$0_$$1.log)"' \
-	  > $(BUILD)/cov_$(1)/runs.summary || true
-	@grep '^FAIL' $(BUILD)/cov_$(1)/runs.summary || true
-	verilator_coverage --write $(BUILD)/cov_$(1)/merged.dat $(BUILD)/cov_$(1)/dat/*.dat
-	python3 $(COV_DIR)/report.py --build $(1) --line $(COV_LINE) --branch $(COV_BRANCH) \
-	  --runs $(BUILD)/cov_$(1)/runs.summary --known $(COV_DIR)/known_cover.list --exclusions $(COV_DIR)/exclusions \
-	  --annotate $(BUILD)/cov_$(1)/annotate $(BUILD)/cov_$(1)/merged.dat
+# Every run of the two lists, known issues included, writes its own counts,
+# and a run that fails or writes no file fails the target
+$(foreach b,$(BUILDS),$(eval TB_cov_$(b) := $(call tb_cases,$(TB_CASES)/review.list) \
+  $(call tb_cases,$(TB_CASES)/top.list)))
+cov_file = $(BUILD)/cov_$(1)/logs/$$case.dat
+
+$(BUILD)/cov_large/logs/%.result: $(BUILD)/cov_large/Vhy_tbr_top FORCE
+	$(call tb_case,$(BUILD)/cov_large,cov_large,+verilator+coverage+file+$(call cov_file,large),&& [ -s $(call cov_file,large) ])
+
+$(BUILD)/cov_small/logs/%.result: $(BUILD)/cov_small/Vhy_tbr_top FORCE
+	$(call tb_case,$(BUILD)/cov_small,cov_small,+verilator+coverage+file+$(call cov_file,small),&& [ -s $(call cov_file,small) ])
+
+# Merge and report of one build. Its exit status is kept, so that both builds
+# are reported before the target fails.
+define COV_REPORT
+@rm -f $(BUILD)/cov_$(1)/report.rc
+@cat $(patsubst %,$(BUILD)/cov_$(1)/logs/%.result,$(TB_cov_$(1))) \
+  > $(BUILD)/cov_$(1)/runs.summary
+@grep '^FAIL' $(BUILD)/cov_$(1)/runs.summary || true
+@dat=$$(for case in $(TB_cov_$(1)); do \
+  [ -s $(BUILD)/cov_$(1)/logs/$$case.dat ] && echo $(BUILD)/cov_$(1)/logs/$$case.dat; done); \
+verilator_coverage --write $(BUILD)/cov_$(1)/merged.dat $$dat && \
+python3 $(COV_DIR)/report.py --build $(1) --line $(COV_LINE) --branch $(COV_BRANCH) \
+  --runs $(BUILD)/cov_$(1)/runs.summary --known $(COV_DIR)/known_cover.list --exclusions $(COV_DIR)/exclusions \
+  --annotate $(BUILD)/cov_$(1)/annotate $(BUILD)/cov_$(1)/merged.dat; \
+echo $$? > $(BUILD)/cov_$(1)/report.rc
 endef
 
+cov_status = @for b in $(1); do [ "$$(cat $(BUILD)/cov_$$b/report.rc)" = 0 ] || exit 1; done
+
 cov-large: $(BUILD)/cov_large/Vhy_tbr_top
-	$(call COV_RUN,large)
+	$(call run_make,$(TB_JOBS),$(call tb_results,cov,cov,large))
+	$(call COV_REPORT,large)
+	$(call cov_status,large)
 
 cov-small: $(BUILD)/cov_small/Vhy_tbr_top
-	$(call COV_RUN,small)
+	$(call run_make,$(TB_JOBS),$(call tb_results,cov,cov,small))
+	$(call COV_REPORT,small)
+	$(call cov_status,small)
 
-# The two builds run side by side and both are reported before the target
-# fails
 coverage: $(BUILD)/cov_large/Vhy_tbr_top $(BUILD)/cov_small/Vhy_tbr_top
-	@for build in $(BUILDS); do \
-	  ( $(MAKE) --no-print-directory cov-$$build > $(BUILD)/cov_$$build/report.log 2>&1; \
-	    echo $$? > $(BUILD)/cov_$$build/report.rc ) & \
-	done; wait
-	@status=0; \
-	for build in $(BUILDS); do \
-	  cat $(BUILD)/cov_$$build/report.log; \
-	  [ "$$(cat $(BUILD)/cov_$$build/report.rc)" = 0 ] || status=1; \
-	done; \
-	exit $$status
+	$(call run_make,$(TB_JOBS),$(call tb_results,cov,cov,$(BUILDS)))
+	$(call COV_REPORT,large)
+	$(call COV_REPORT,small)
+	$(call cov_status,$(BUILDS))

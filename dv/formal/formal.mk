@@ -6,7 +6,7 @@ FORMAL_DIR  := dv/formal
 FORMAL_OUT  := $(BUILD)/formal
 SBY         ?= sby
 
-# Proof and task pairs, all run at once
+# Proof and task pairs, run side by side
 FORMAL_RUNS := axi_arbiter:prove quad_order:order quad_order:bound list_manager:prove
 
 # Cover runs at the proof depths, which show what the bounded proofs reach
@@ -17,14 +17,15 @@ FORMAL_REACH := quad_order:reach list_manager:reach
 formal-reach:
 	$(MAKE) --no-print-directory formal FORMAL_RUNS="$(FORMAL_REACH)"
 
+# A run is named proof_task, and a task name holds no underscore
+$(FORMAL_OUT)/%.rc: FORCE
+	@mkdir -p $(FORMAL_OUT); run=$*; \
+	$(SBY) -f -d $(FORMAL_OUT)/$$run $(FORMAL_DIR)/$${run%_*}.sby $${run##*_} > $(FORMAL_OUT)/$$run.log 2>&1; \
+	echo $$? > $@
+
 formal:
-	@mkdir -p $(FORMAL_OUT)
-	@for run in $(FORMAL_RUNS); do \
-	  proof=$${run%%:*}; task=$${run##*:}; \
-	  ( $(SBY) -f -d $(FORMAL_OUT)/$${proof}_$${task} $(FORMAL_DIR)/$${proof}.sby $$task \
-	      > $(FORMAL_OUT)/$${proof}_$${task}.log 2>&1; \
-	    echo $$? > $(FORMAL_OUT)/$${proof}_$${task}.rc ) & \
-	done; wait
+	@rm -f $(patsubst %,$(FORMAL_OUT)/%.rc,$(subst :,_,$(FORMAL_RUNS)))
+	$(call run_make,$(NPROC),$(patsubst %,$(FORMAL_OUT)/%.rc,$(subst :,_,$(FORMAL_RUNS))))
 	@fail=0; \
 	for run in $(FORMAL_RUNS); do \
 	  proof=$${run%%:*}; task=$${run##*:}; log=$(FORMAL_OUT)/$${proof}_$${task}.log; \

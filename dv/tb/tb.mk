@@ -67,34 +67,65 @@ tb-unit: $(BUILD)/tb_unit/tb_unit
 # Runs
 # ----------------------------------------------------------------------------
 
-# Each line of a list is one process; a log per run is kept next to the build
-define tb_run_list
-	@mkdir -p $(BUILD)/tb_$(1)/logs
-	@grep -v '^#' $(2) | awk 'NF == 2' | \
-	  awk 'NR == FNR { if ($$0 !~ /^#/ && NF == 2) known[$$1 " " $$2] = 1; next } \
-	       !(($$1 " " $$2) in known) || "$(3)" == "known"' $(TB_CASES)/known_$(1).list - | \
-	  xargs -r -P $(TB_JOBS) -L 1 sh -c 'timeout 900 $(BUILD)/tb_$(1)/Vhy_tbr_top $(TB_RUN) \
-	    +verilator+seed+$$1 +test=$$0 +seed=$$1 > $(BUILD)/tb_$(1)/logs/$$0_$$1.log 2>&1; \
-	    status=$$?; tail -n 1 $(BUILD)/tb_$(1)/logs/$$0_$$1.log | grep -q "^PASS" || status=1; \
-	    [ $$status -eq 0 ] && echo "PASS $(1) $$0 $$1" || echo "FAIL $(1) $$0 $$1 (see $(BUILD)/tb_$(1)/logs/$$0_$$1.log)"' \
-	  > $(BUILD)/tb_$(1)/logs/$(3).summary || true
-	@cat $(BUILD)/tb_$(1)/logs/$(3).summary
+# A case is the word name_seed, and a list's known issues leave its other
+# lists
+tb_cases     = $(shell awk '!/^\#/ && NF == 2 {print $$1 "_" $$2}' $(1))
+
+define TB_LISTS
+TB_known_$(1)   := $$(call tb_cases,$(TB_CASES)/known_$(1).list)
+TB_top_$(1)     := $$(filter-out $$(TB_known_$(1)),$$(call tb_cases,$(TB_CASES)/top.list))
+TB_review_$(1)  := $$(filter-out $$(TB_known_$(1)),$$(call tb_cases,$(TB_CASES)/review.list))
+TB_measure_$(1) := $$(filter-out $$(TB_known_$(1)),$$(call tb_cases,$(TB_CASES)/measure.list))
 endef
+
+$(foreach b,$(BUILDS),$(eval $(call TB_LISTS,$(b))))
+
+# Result files of lists $(2) in folders $(1)_ of builds $(3). Cases that take
+# minutes come first, so that short ones fill the tail of a parallel run.
+TB_LONG     := random_large random random_edges review_dr7 review_dr16 two_frame_bounds
+tb_results   = $(call uniq,$(foreach name,$(TB_LONG) all,$(foreach b,$(3),$(patsubst %,$(BUILD)/$(1)_$(b)/logs/%.result, \
+               $(filter $(if $(filter all,$(name)),%,$(name)_%),$(foreach list,$(2),$(TB_$(list)_$(b))))))))
+
+# One case of binary folder $(1) and build $(2). It passes when the model
+# exits cleanly with a PASS line last, and $(3) adds plus-arguments and $(4)
+# a further check. A failing case still makes its result file.
+define tb_case
+@mkdir -p $(1)/logs; case=$*; rm -f $(1)/logs/$$case.*; name=$${case%_*}; seed=$${case##*_}; log=$(1)/logs/$$case.log; \
+timeout 900 $(1)/Vhy_tbr_top $(TB_RUN) +verilator+seed+$$seed $(3) +test=$$name +seed=$$seed \
+  > $$log 2>&1; status=$$?; \
+tail -n 1 $$log | grep -q "^PASS" $(4) || status=1; \
+if [ $$status -eq 0 ]; then echo "PASS $(2) $$name $$seed"; \
+else echo "FAIL $(2) $$name $$seed (see $$log)"; fi > $@
+endef
+
+# The results of one list in list order, printed and kept as its summary
+define tb_summary
+@cat $(foreach case,$(TB_$(3)_$(2)),$(BUILD)/$(1)_$(2)/logs/$(case).result) /dev/null \
+  > $(BUILD)/$(1)_$(2)/logs/$(3).summary
+@cat $(BUILD)/$(1)_$(2)/logs/$(3).summary
+endef
+
+$(BUILD)/tb_large/logs/%.result: $(BUILD)/tb_large/Vhy_tbr_top FORCE
+	$(call tb_case,$(BUILD)/tb_large,large)
+
+$(BUILD)/tb_small/logs/%.result: $(BUILD)/tb_small/Vhy_tbr_top FORCE
+	$(call tb_case,$(BUILD)/tb_small,small)
 
 # Known-issue runs are reported but do not fail the target; each one is
 # listed with its reason in the README
 test-top: tb-unit tb-large tb-small
-	$(call tb_run_list,large,$(TB_CASES)/top.list,top)
-	$(call tb_run_list,small,$(TB_CASES)/top.list,top)
-	$(call tb_run_list,large,$(TB_CASES)/review.list,review)
-	$(call tb_run_list,small,$(TB_CASES)/review.list,review)
-	$(call tb_run_list,large,$(TB_CASES)/known_large.list,known)
-	$(call tb_run_list,small,$(TB_CASES)/known_small.list,known)
-	@! grep -q '^FAIL' $(BUILD)/tb_large/logs/top.summary $(BUILD)/tb_small/logs/top.summary \
-	  $(BUILD)/tb_large/logs/review.summary $(BUILD)/tb_small/logs/review.summary
+	$(call run_make,$(TB_JOBS),$(call tb_results,tb,top review known,$(BUILDS)))
+	$(call tb_summary,tb,large,top)
+	$(call tb_summary,tb,small,top)
+	$(call tb_summary,tb,large,review)
+	$(call tb_summary,tb,small,review)
+	$(call tb_summary,tb,large,known)
+	$(call tb_summary,tb,small,known)
+	@! grep -q '^FAIL' $(foreach b,$(BUILDS),$(BUILD)/tb_$(b)/logs/top.summary $(BUILD)/tb_$(b)/logs/review.summary)
 
 measure: tb-large tb-small
-	$(call tb_run_list,large,$(TB_CASES)/measure.list,measure)
-	$(call tb_run_list,small,$(TB_CASES)/measure.list,measure)
-	@grep -h '^MEASURE' $(BUILD)/tb_large/logs/*.log $(BUILD)/tb_small/logs/*.log | sort
-	@! grep -q '^FAIL' $(BUILD)/tb_large/logs/measure.summary $(BUILD)/tb_small/logs/measure.summary
+	$(call run_make,$(TB_JOBS),$(call tb_results,tb,measure,$(BUILDS)))
+	$(call tb_summary,tb,large,measure)
+	$(call tb_summary,tb,small,measure)
+	@grep -h '^MEASURE' $(foreach b,$(BUILDS),$(patsubst %,$(BUILD)/tb_$(b)/logs/%.log,$(TB_measure_$(b)))) | sort
+	@! grep -q '^FAIL' $(foreach b,$(BUILDS),$(BUILD)/tb_$(b)/logs/measure.summary)
