@@ -10,6 +10,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 
@@ -30,6 +31,52 @@ TOP_RUN = ["+verilator+rand+reset+2"]
 
 # Entries of the tree that are not linked into a mutant's work tree
 PRIVATE = {"rtl", "build", ".git"}
+
+# ----------------------------------------------------------------------------
+# Job slots
+# ----------------------------------------------------------------------------
+
+
+class Slots:
+    """Job slots of the make that started this run, so a parallel make keeps its job count.
+
+    Without a make jobserver only the worker count limits the runs. The
+    first slot is the one that make gave this process.
+    """
+
+    def __init__(self):
+        auth = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+        self.fifo = os.open(auth.group(1), os.O_RDWR) if auth else None
+        self.own_free = True
+        self.lock = threading.Lock()
+
+    def take(self):
+        if self.fifo is None:
+            return None
+        with self.lock:
+            if self.own_free:
+                self.own_free = False
+                return None
+        return os.read(self.fifo, 1)
+
+    def give(self, token):
+        if self.fifo is None:
+            return
+        if token is None:
+            with self.lock:
+                self.own_free = True
+        else:
+            os.write(self.fifo, token)
+
+    def run(self, function, *args):
+        token = self.take()
+        try:
+            return function(*args)
+        finally:
+            self.give(token)
+
+
+SLOTS = Slots()
 
 # ----------------------------------------------------------------------------
 # Work tree
@@ -117,20 +164,31 @@ def faulted(line, old, new):
 # ----------------------------------------------------------------------------
 
 
-def run_make(tree, goal, log, timeout, jobs, stop_on_fail=False):
-    """Run one make goal in the work tree; return (exit code, timed out, stopped at a FAIL line)."""
+def run_make(tree, goal, log, timeout, jobs, stop_on_fail=False, shared=False):
+    """Run one make goal in the work tree; return (exit code, timed out, stopped at a FAIL line).
+
+    A shared goal takes its jobs from the slots of the calling make when
+    there is one, and jobs then only sets the threads of Verilator.
+    """
+    shared = shared and SLOTS.fifo is not None
     args = ["make", "-C", tree, "-f", "Makefile", "-f", "dv/mutants/mutants.mk",
-            "BUILD=build", "NPROC=%d" % jobs, "-j%d" % jobs, "MUTANT_CACHE=" + CACHE, goal]
-    return run_process(args, tree, log, timeout, stop_on_fail)
+            "BUILD=build", "NPROC=%d" % jobs, "MUTANT_CACHE=" + CACHE, goal]
+    if not shared:
+        args.insert(-1, "-j%d" % jobs)
+    return run_process(args, tree, log, timeout, stop_on_fail, shared)
 
 
-def run_process(args, cwd, log, timeout, stop_on_fail=False):
+def run_process(args, cwd, log, timeout, stop_on_fail=False, shared=False):
     deadline = time.time() + timeout
+    env = dict(os.environ)
+    if not shared:
+        for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL"):
+            env.pop(name, None)
     with open(log, "w") as handle:
         handle.write("# %s\n" % " ".join(args))
         handle.flush()
         proc = subprocess.Popen(args, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
-                                start_new_session=True)
+                                start_new_session=True, env=env)
         while True:
             try:
                 return proc.wait(timeout=2), False, False
@@ -261,9 +319,11 @@ def run_row(row, args):
     if not case and not row["test"].startswith("test-"):
         return done("error", "test column names no case or unit target")
 
-    # Build first, so a fault that does not compile is never read as a kill
+    # Build first, so a fault that does not compile is never read as a kill.
+    # The build may take idle slots of a parallel make.
     goal = "mutant-build-" + (case.group(1) if case else row["test"])
-    code, timed_out, _ = run_make(tree, goal, os.path.join(base, "build.log"), args.timeout, 1)
+    code, timed_out, _ = run_make(tree, goal, os.path.join(base, "build.log"), args.timeout, 1,
+                                  shared=True)
     if timed_out:
         return done("timeout", "build ran past %d s" % args.timeout)
     if code != 0:
@@ -303,7 +363,7 @@ def run_baseline(build, args):
     os.makedirs(base, exist_ok=True)
     tree, _ = make_tree(None, base)
     code, timed_out, _ = run_make(tree, "mutant-build-" + build, os.path.join(base, "build.log"),
-                                  args.timeout, args.make_jobs)
+                                  args.timeout, args.make_jobs, shared=True)
     if timed_out or code != 0:
         return None, "baseline %s build failed, see %s" % (
             build, os.path.relpath(os.path.join(base, "build.log"), ROOT))
@@ -388,7 +448,8 @@ def main():
     baselines = {}
     if builds and not args.dry_run:
         with ThreadPoolExecutor(max_workers=len(builds)) as pool:
-            for build, (tree, problem) in zip(builds, pool.map(lambda b: run_baseline(b, args), builds)):
+            for build, (tree, problem) in zip(builds, pool.map(
+                    lambda b: SLOTS.run(run_baseline, b, args), builds)):
                 if problem:
                     raise SystemExit("run.py: " + problem)
                 baselines[build] = tree
@@ -396,9 +457,9 @@ def main():
     # Proofs and unit rows take longest, so they start first
     rows.sort(key=lambda r: (r["test"] != "eqy", not r["test"].startswith("test-"), r["id"]))
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        checks = {test: pool.submit(check_baseline, baselines[case.group(1)], case, args)
+        checks = {test: pool.submit(SLOTS.run, check_baseline, baselines[case.group(1)], case, args)
                   for test, case in cases.items() if not args.dry_run}
-        results = list(pool.map(lambda row: run_row(row, args), rows))
+        results = list(pool.map(lambda row: SLOTS.run(run_row, row, args), rows))
         for result in results:
             passed, line = checks[result["test"]].result() if result["test"] in checks else (True, "")
             if result["result"] == "killed" and not passed:
