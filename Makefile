@@ -21,8 +21,8 @@ all: lint test elab coverage formal mutants
 
 # The same stages for a parallel make. Goals start in this order, so the
 # top-level builds and the stages with the longest runs go first.
-ci: $(foreach b,$(BUILDS),$(BUILD)/tb_$(b)/Vhy_tbr_top $(BUILD)/cov_$(b)/Vhy_tbr_top) \
-    mutants coverage test-top measure test formal lint elab
+ci: $(foreach b,$(BUILDS),$(BUILD)/cov_$(b)/Vhy_tbr_top $(BUILD)/tb_$(b)/Vhy_tbr_top) \
+    coverage test-top mutants measure test formal elab lint
 
 # The runs of a stage go through a make of their own, which shares the job
 # slots of a parallel make or else takes $(1) of them

@@ -82,7 +82,8 @@ $(foreach b,$(BUILDS),$(eval $(call TB_LISTS,$(b))))
 
 # Result files of lists $(2) in folders $(1)_ of builds $(3). Cases that take
 # minutes come first, so that short ones fill the tail of a parallel run.
-TB_LONG     := random_large random random_edges review_dr7 review_dr16 two_frame_bounds
+TB_LONG     := random_large review_dr7 partial_reload axi_errors exhaustion axi_error_clients \
+               random_edges random degenerate review_dr16 backpressure
 tb_results   = $(call uniq,$(foreach name,$(TB_LONG) all,$(foreach b,$(3),$(patsubst %,$(BUILD)/$(1)_$(b)/logs/%.result, \
                $(filter $(if $(filter all,$(name)),%,$(name)_%),$(foreach list,$(2),$(TB_$(list)_$(b))))))))
 
