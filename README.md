@@ -93,9 +93,12 @@ make lint test elab coverage formal mutants
 | `synth`      | ASAP7 synthesis and pre-placement timing of both builds (outside CI)  |
 
 File lists are `rtl/hy_large.f` and `rtl/hy_small.f`. `.ci/run` runs the
-command above on a clean clone. On this 8-core machine it took about 39
-minutes: 19 for lint, test and elab, and 20 for coverage, formal and
-mutants, measured in two parts on the last two commits of the code.
+same stages on a clean clone as one parallel make (`make -j -k ci`), in which
+builds, cases, proofs and mutant rows share the job count and the longest
+cases start first. Run one stage after another on this 8-core machine, the
+stages took about 39 minutes: 19 for lint, test and elab, and 20 for
+coverage, formal and mutants, measured in two parts. The parallel run has not
+been timed on an idle machine.
 
 ## Measured results
 
