@@ -209,13 +209,13 @@ line has changed.
 Results
 =======
 
-The results below were produced by ``make NPROC=3 mutants`` on a clean
-clone of the design with the binner's sample window, the split control and
-list manager units and the ordering, partial-render and error tests in
-place. A row whose case or proof was added after that run was run on its own
-by ``python3 dv/mutants/run.py <row> --record``, as stated with the row
-below. Rows that have left the table and the rows drawn in their place are
-listed in the following table.
+The results below were produced by ``make NPROC=2 MUTANT_JOBS=1 mutants``
+in a working copy of the design with the side-read wait test and the miter
+row in place, which ended with 24 rows killed, 4 proved equivalent and 2
+waived. M10 and M17 were first run on their own by ``python3
+dv/mutants/run.py <row> --record``, as stated with each below. Rows that
+have left the table and the rows drawn in their place are listed in the
+following table.
 
 =====  ===========================================================  =====================
 Row    Change                                                       Seed of the draw
@@ -320,6 +320,12 @@ Wall time, ``NPROC=3``, shared     18 min 57 s      ``make mutants``
 CPU time, user and system          3,186 s          ``make mutants``
 CPU time over 8 cores              6 min 38 s       computed
 =================================  ===============  ===========================
+
+These figures are from the earlier run with ``NPROC=3``. The run that
+produced the results above took about 65 minutes of wall time with one row
+at a time (``MUTANT_JOBS=1``) on the shared machine. Its CPU time was not
+measured. The five unit rows took 242 s to 437 s each, and the top-level
+rows 32 s to 161 s once the baseline build had filled the cache.
 
 Waivers
 =======
