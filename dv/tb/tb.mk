@@ -19,6 +19,7 @@ TB_VFLAGS   := --cc --exe --build -O2 --assert --x-assign unique --x-initial uni
                -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 TB_RUN      := +verilator+rand+reset+2
 TB_JOBS     ?= $(NPROC)
+TB_TIMEOUT  := 900
 
 .PHONY: tb-large tb-small tb-unit test-top measure tb-large-trace tb-small-trace
 
@@ -89,14 +90,17 @@ tb_results   = $(call uniq,$(foreach name,$(TB_LONG) all,$(foreach b,$(3),$(pats
 
 # One case of binary folder $(1) and build $(2). It passes when the model
 # exits cleanly with a PASS line last, and $(3) adds plus-arguments and $(4)
-# a further check. A failing case still makes its result file.
+# a further check. A failing case still makes its result file. A case killed
+# at the time limit can leave an empty log, because its output is buffered,
+# so its result line names the limit.
 define tb_case
 @mkdir -p $(1)/logs; case=$*; rm -f $(1)/logs/$$case.*; name=$${case%_*}; seed=$${case##*_}; log=$(1)/logs/$$case.log; \
-timeout 900 $(1)/Vhy_tbr_top $(TB_RUN) +verilator+seed+$$seed $(3) +test=$$name +seed=$$seed \
+timeout $(TB_TIMEOUT) $(1)/Vhy_tbr_top $(TB_RUN) +verilator+seed+$$seed $(3) +test=$$name +seed=$$seed \
   > $$log 2>&1; status=$$?; \
+[ $$status -eq 124 ] && limit="ran past $(TB_TIMEOUT) s, " || limit=""; \
 tail -n 1 $$log | grep -q "^PASS" $(4) || status=1; \
 if [ $$status -eq 0 ]; then echo "PASS $(2) $$name $$seed"; \
-else echo "FAIL $(2) $$name $$seed (see $$log)"; fi > $@
+else echo "FAIL $(2) $$name $$seed ($${limit}see $$log)"; fi > $@
 endef
 
 # The results of one list in list order, printed and kept as its summary
