@@ -150,8 +150,11 @@ resolve reads one quad from each of the four quad banks per clock (an aligned
 4x4-pixel square) in both builds, so a block takes four clocks, and puts the
 16 box-filtered pixels into the writeback buffer.
 
-The writeback buffer holds one resolved tile (4 KB in the large build, 1 KB in
-the small one). Each pixel row of a square is one 128-bit word, and the banks
+The writeback buffer holds one resolved tile in the large build (4 KB) and two
+in the small build (2 KB). A 16x16 tile resolves in 16 clocks but takes 64
+write beats, so the second tile lets the next resolve, and with it the
+release of a tile buffer, proceed while the writer drains. Tiles take the
+slot sets in turn. Each pixel row of a square is one 128-bit word, and the banks
 are split by the row's two low bits and, in the large build, by the word's
 place in the 256-bit beat, so a square is one write to four banks and a beat
 is one read. Every square has a fixed slot with a full bit. The resolve writes

@@ -73,31 +73,32 @@ module hy_resolve_writeback
   // Tile buffer readout
   // ==========================================================================
 
-  logic                         square_valid;
-  logic          [SQUARE_W-1:0] square_x;
-  logic          [SQUARE_W-1:0] square_y;
-  hy_tm_square_t                square;
-  wb_full_t                     full;
-  logic                         write_busy;
-  logic                         job_valid;
-  logic                         job_ready;
-  wb_job_t                      job;
-  logic                         tile_read_done;
-  logic          [ SOURCES-1:0] seg_valid;
-  logic          [ SOURCES-1:0] seg_ready;
-  wb_seg_t       [ SOURCES-1:0] seg;
-  logic                         color_valid;
-  logic                         color_ready;
-  wb_beat_t                     color;
-  logic                         depth_valid;
-  logic                         depth_ready;
-  wb_beat_t                     depth;
-  logic                         buffer_valid;
-  logic                         buffer_ready;
-  wb_beat_t                     buffer;
-  logic                         walk_idle;
-  logic                         fill_idle;
-  logic                         buf_empty;
+  logic                          square_valid;
+  logic                          square_set;
+  logic           [SQUARE_W-1:0] square_x;
+  logic           [SQUARE_W-1:0] square_y;
+  hy_tm_square_t                 square;
+  wb_full_tiles_t                full;
+  logic                          write_busy;
+  logic                          job_valid;
+  logic                          job_ready;
+  wb_job_t                       job;
+  logic                          tile_read_done;
+  logic           [ SOURCES-1:0] seg_valid;
+  logic           [ SOURCES-1:0] seg_ready;
+  wb_seg_t        [ SOURCES-1:0] seg;
+  logic                          color_valid;
+  logic                          color_ready;
+  wb_beat_t                      color;
+  logic                          depth_valid;
+  logic                          depth_ready;
+  wb_beat_t                      depth;
+  logic                          buffer_valid;
+  logic                          buffer_ready;
+  wb_beat_t                      buffer;
+  logic                          walk_idle;
+  logic                          fill_idle;
+  logic                          buf_empty;
 
   hy_resolve_writeback_walk u_walk (
       .i_clk              (i_clk),
@@ -121,6 +122,7 @@ module hy_resolve_writeback
       .i_ds_rd_data_valid (i_ds_rd_data_valid),
       .i_ds_rd_data       (i_ds_rd_data),
       .o_square_valid     (square_valid),
+      .o_square_set       (square_set),
       .o_square_x         (square_x),
       .o_square_y         (square_y),
       .o_square           (square),
@@ -152,6 +154,7 @@ module hy_resolve_writeback
       .i_wide          (i_desc.fmt_rgb10a2),
       .i_stride        (i_desc.color_stride),
       .i_square_valid  (square_valid),
+      .i_square_set    (square_set),
       .i_square_x      (square_x),
       .i_square_y      (square_y),
       .i_square        (square),

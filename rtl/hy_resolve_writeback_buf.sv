@@ -2,10 +2,11 @@
 // hy_resolve_writeback_buf.sv : resolved tile buffer and row drain
 // ============================================================================
 
-// Every square of the tile has a fixed slot and a full bit. The resolve
-// writes a square only into an empty slot, and the drain empties the squares
-// of a run once it has read the run's last row, so the resolve of the next
-// tile may start while this one drains.
+// Every square of a tile has a fixed slot and a full bit in each of the
+// WB_TILES slot sets, and tiles take the sets in turn. The resolve writes a
+// square only into an empty slot, and the drain empties the squares of a run
+// once it has read the run's last row, so the resolve of a later tile may
+// start in the set being drained.
 module hy_resolve_writeback_buf
   import hy_pkg::*;
   import hy_resolve_writeback_pkg::*;
@@ -15,12 +16,13 @@ module hy_resolve_writeback_buf
     input logic        i_wide,
     input logic [31:0] i_stride,
 
-    input  logic                         i_square_valid,
-    input  logic          [SQUARE_W-1:0] i_square_x,
-    input  logic          [SQUARE_W-1:0] i_square_y,
-    input  hy_tm_square_t                i_square,
-    output wb_full_t                     o_full,
-    output logic                         o_write_busy,
+    input  logic                          i_square_valid,
+    input  logic                          i_square_set,
+    input  logic           [SQUARE_W-1:0] i_square_x,
+    input  logic           [SQUARE_W-1:0] i_square_y,
+    input  hy_tm_square_t                 i_square,
+    output wb_full_tiles_t                o_full,
+    output logic                          o_write_busy,
 
     input  logic    i_job_valid,
     output logic    o_job_ready,
@@ -43,6 +45,8 @@ module hy_resolve_writeback_buf
   localparam int BAND_W = TILE_LOG2 - 2;
   localparam int COL_W = $clog2(TILE_ROW_BEATS);
   localparam int BEAT_PX_W = $clog2(BEAT_PX);
+  localparam int JOBS = WB_TILES + 1;
+  localparam int JOB_CNT_W = $clog2(JOBS + 1);
 
   typedef logic [SQUARE_PX-1:0][31:0] wb_word_t;
 
@@ -54,6 +58,7 @@ module hy_resolve_writeback_buf
   // of the square, and its pixel p sits at (p[0], p[1]) within the quad
   wb_square_t                resolved;
   logic                      write_r;
+  logic                      write_set_r;
   logic       [SQUARE_W-1:0] write_x_r;
   logic       [SQUARE_W-1:0] write_y_r;
   wb_square_t                write_data_r;
@@ -77,6 +82,7 @@ module hy_resolve_writeback_buf
 
   always_ff @(posedge i_clk) begin
     if (i_square_valid) begin
+      write_set_r  <= i_square_set;
       write_x_r    <= i_square_x;
       write_y_r    <= i_square_y;
       write_data_r <= resolved;
@@ -101,53 +107,55 @@ module hy_resolve_writeback_buf
   typedef logic [SQUARES_SIDE-1:0] band_mask_t;
   typedef logic [GROUPS-1:0] group_mask_t;
 
-  wb_full_t                                   full_r;
-  logic                                       job_valid;
-  logic                                       job_pop;
-  wb_job_t                                    job;
-  logic                                       active_r;
-  logic        [      FILL_W-1:0]             fill_r;
-  logic                                       filled;
-  logic        [      AXI_AW-1:0]             fill_addr_r;
-  logic        [SQUARES_SIDE-1:0][AXI_AW-1:0] band_addr_r;
-  band_mask_t  [SQUARES_SIDE-1:0]             drained_r;
-  band_mask_t  [SQUARES_SIDE-1:0]             need;
-  group_mask_t [SQUARES_SIDE-1:0]             group_need;
-  group_mask_t [SQUARES_SIDE-1:0]             group_ready;
-  group_mask_t [SQUARES_SIDE-1:0]             run;
-  band_mask_t  [SQUARES_SIDE-1:0]             run_squares;
-  logic        [SQUARES_SIDE-1:0]             band_whole;
-  logic        [SQUARES_SIDE-1:0]             band_any;
-  logic        [SQUARES_SIDE-1:0]             bands_in;
-  logic                                       band_active_r;
-  logic        [      BAND_W-1:0]             band_r;
-  logic        [             1:0]             sub_r;
-  logic        [     GROUP_W-1:0]             first_r;
-  logic        [  ROW_BEAT_W-1:0]             run_beats_r;
-  band_mask_t                                 run_squares_r;
-  logic        [      BAND_W-1:0]             next_band;
-  logic        [     GROUP_W-1:0]             next_first;
-  logic        [  ROW_BEAT_W-1:0]             next_beats;
-  logic                                       band_start;
-  logic        [   TILE_LOG2-1:0]             row;
-  logic        [  ROW_BEAT_W-1:0]             beat_r;
-  logic        [  ROW_BEAT_W-1:0]             column;
-  logic                                       seg_sent_r;
-  logic        [      AXI_AW-1:0]             row_addr_r;
-  logic        [SQUARES_SIDE-1:0]             cols_in;
-  logic                                       seg_fire;
-  logic                                       row_seg;
-  logic                                       mark;
-  logic                                       read;
-  logic                                       read_last;
-  logic                                       band_end;
-  logic        [  BEAT_CNT_W-1:0]             beat_count;
-  logic                                       read_pend_r;
-  logic        [             1:0]             released_r;
+  wb_full_tiles_t                                full_r;
+  logic                                          set_r;
+  logic                                          job_valid;
+  logic                                          job_pop;
+  wb_job_t                                       job;
+  logic                                          active_r;
+  logic           [      FILL_W-1:0]             fill_r;
+  logic                                          filled;
+  logic           [      AXI_AW-1:0]             fill_addr_r;
+  logic           [SQUARES_SIDE-1:0][AXI_AW-1:0] band_addr_r;
+  band_mask_t     [SQUARES_SIDE-1:0]             drained_r;
+  band_mask_t     [SQUARES_SIDE-1:0]             need;
+  group_mask_t    [SQUARES_SIDE-1:0]             group_need;
+  group_mask_t    [SQUARES_SIDE-1:0]             group_ready;
+  group_mask_t    [SQUARES_SIDE-1:0]             run;
+  band_mask_t     [SQUARES_SIDE-1:0]             run_squares;
+  logic           [SQUARES_SIDE-1:0]             band_whole;
+  logic           [SQUARES_SIDE-1:0]             band_any;
+  logic           [SQUARES_SIDE-1:0]             bands_in;
+  logic                                          band_active_r;
+  logic           [      BAND_W-1:0]             band_r;
+  logic           [             1:0]             sub_r;
+  logic           [     GROUP_W-1:0]             first_r;
+  logic           [  ROW_BEAT_W-1:0]             run_beats_r;
+  band_mask_t                                    run_squares_r;
+  logic           [      BAND_W-1:0]             next_band;
+  logic           [     GROUP_W-1:0]             next_first;
+  logic           [  ROW_BEAT_W-1:0]             next_beats;
+  logic                                          band_start;
+  logic           [   TILE_LOG2-1:0]             row;
+  logic           [  ROW_BEAT_W-1:0]             beat_r;
+  logic           [  ROW_BEAT_W-1:0]             column;
+  logic                                          seg_sent_r;
+  logic           [      AXI_AW-1:0]             row_addr_r;
+  logic           [SQUARES_SIDE-1:0]             cols_in;
+  logic                                          seg_fire;
+  logic                                          row_seg;
+  logic                                          mark;
+  logic                                          read;
+  logic                                          read_last;
+  logic                                          band_end;
+  logic           [  BEAT_CNT_W-1:0]             beat_count;
+  logic                                          read_pend_r;
+  logic           [   JOB_CNT_W-1:0]             released_r;
+  logic           [   JOB_CNT_W-1:0]             job_count;
 
   hy_fifo #(
       .WIDTH($bits(wb_job_t)),
-      .DEPTH(2)
+      .DEPTH(JOBS)
   ) u_job_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -157,9 +165,7 @@ module hy_resolve_writeback_buf
       .o_valid(job_valid),
       .i_ready(job_pop),
       .o_data (job),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .o_count()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .o_count(job_count)
   );
 
   assign filled = active_r && (fill_r == FILL_W'(SQUARES_SIDE));
@@ -182,7 +188,7 @@ module hy_resolve_writeback_buf
         logic [WB_COLS-1:0] group;
         logic [WB_COLS-1:0] group_full;
         group = need[b][g*WB_COLS+:WB_COLS];
-        group_full = full_r[b][g*WB_COLS+:WB_COLS];
+        group_full = full_r[set_r][b][g*WB_COLS+:WB_COLS];
         group_need[b][g] = (group != '0);
         group_ready[b][g] = filled && !(band_active_r && band_r == BAND_W'(b))
                             && (group != '0) && ((group & ~group_full) == '0);
@@ -278,8 +284,12 @@ module hy_resolve_writeback_buf
       beat_r        <= '0;
       seg_sent_r    <= 1'b0;
       released_r    <= '0;
+      set_r         <= 1'b0;
     end else begin
-      released_r <= released_r + 2'(i_tile_read_done) - 2'(job_pop);
+      released_r <= released_r + JOB_CNT_W'(i_tile_read_done) - JOB_CNT_W'(job_pop);
+      if (job_pop && WB_TILES > 1) begin
+        set_r <= !set_r;
+      end
 
       // Band base addresses, one per clock after the job starts
       if (!active_r) begin
@@ -341,10 +351,10 @@ module hy_resolve_writeback_buf
       full_r <= '0;
     end else begin
       if (read_last && band_end) begin
-        full_r[band_r] <= full_r[band_r] & ~run_squares_r;
+        full_r[set_r][band_r] <= full_r[set_r][band_r] & ~run_squares_r;
       end
       if (write_r) begin
-        full_r[write_y_r][write_x_r] <= 1'b1;
+        full_r[write_set_r][write_y_r][write_x_r] <= 1'b1;
       end
     end
   end
@@ -360,14 +370,14 @@ module hy_resolve_writeback_buf
   logic     [SQUARE_PX-1:0][WB_COLS-1:0] bank_wr;
   logic     [SQUARE_PX-1:0][WB_COLS-1:0] bank_rd;
   wb_word_t [SQUARE_PX-1:0][WB_COLS-1:0] bank_rd_data;
-  logic     [    WB_AW-1:0]              wr_addr;
-  logic     [    WB_AW-1:0]              rd_addr;
+  logic     [WB_RAM_AW-1:0]              wr_addr;
+  logic     [WB_RAM_AW-1:0]              rd_addr;
   logic     [          1:0]              rd_phase_r;
   logic     [ SQUARE_W-1:0]              col_mask;
 
   assign col_mask = SQUARE_W'(WB_COLS - 1);
-  assign wr_addr  = WB_AW'({write_y_r, write_x_r} >> WB_COL_W);
-  assign rd_addr  = {band_r, COL_W'(column)};
+  assign wr_addr  = WB_RAM_AW'({write_set_r, WB_AW'({write_y_r, write_x_r} >> WB_COL_W)});
+  assign rd_addr  = WB_RAM_AW'({set_r, band_r, COL_W'(column)});
 
   always_comb begin
     for (int py = 0; py < SQUARE_PX; py++) begin
@@ -382,7 +392,7 @@ module hy_resolve_writeback_buf
     for (genvar gc = 0; gc < WB_COLS; gc++) begin : g_col
       hy_ram_1r1w #(
           .WIDTH(WB_WORD_W),
-          .DEPTH(WB_DEPTH)
+          .DEPTH(WB_RAM_DEPTH)
       ) u_ram (
           .i_clk    (i_clk),
           .i_rd_en  (bank_rd[gy][gc]),
@@ -456,8 +466,9 @@ module hy_resolve_writeback_buf
   // A square is written only into an empty slot
   property p_write_empty_slot;
     @(posedge i_clk) disable iff (!i_rst_n)
-      i_square_valid |-> !full_r[i_square_y][i_square_x]
-                         && !(write_r && write_x_r == i_square_x && write_y_r == i_square_y);
+      i_square_valid |-> !full_r[i_square_set][i_square_y][i_square_x]
+                         && !(write_r && write_set_r == i_square_set
+                              && write_x_r == i_square_x && write_y_r == i_square_y);
   endproperty
   assert property (p_write_empty_slot);
 
@@ -473,7 +484,7 @@ module hy_resolve_writeback_buf
 
   // A run is read only while every square of it is full, and once
   property p_read_full;
-    @(posedge i_clk) disable iff (!i_rst_n) read |-> (run_squares_r & ~full_r[band_r]) == '0;
+    @(posedge i_clk) disable iff (!i_rst_n) read |-> (run_squares_r & ~full_r[set_r][band_r]) == '0;
   endproperty
   assert property (p_read_full);
 
@@ -489,10 +500,11 @@ module hy_resolve_writeback_buf
   endproperty
   assert property (p_run_inside_row);
 
-  property p_released_range;
-    @(posedge i_clk) disable iff (!i_rst_n) released_r != 2'd3;
+  // A tile is queued before its readout starts
+  property p_released_queued;
+    @(posedge i_clk) disable iff (!i_rst_n) released_r <= job_count;
   endproperty
-  assert property (p_released_range);
+  assert property (p_released_queued);
 
   property p_job_hold;
     @(posedge i_clk) disable iff (!i_rst_n)

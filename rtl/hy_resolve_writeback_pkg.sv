@@ -42,6 +42,13 @@ package hy_resolve_writeback_pkg;
   localparam int TILE_ROW_BEATS = TILE_PX / BEAT_PX;
   localparam int ROW_BEAT_W = $clog2(TILE_ROW_BEATS + 1);
 
+  // Resolved tiles held at once, one or two. A 16x16 tile resolves in less
+  // time than its 64 write beats take, so the small build keeps a second tile
+  // to let the next resolve, and with it the tile buffer release, go ahead.
+  localparam int WB_TILES = SMALL_BUILD ? 2 : 1;
+  localparam int WB_RAM_DEPTH = WB_TILES * WB_DEPTH;
+  localparam int WB_RAM_AW = $clog2(WB_RAM_DEPTH);
+
   // ==========================================================================
   // Write segments and bursts
   // ==========================================================================
@@ -87,6 +94,7 @@ package hy_resolve_writeback_pkg;
 
   // Full bit of each writeback buffer square, [y][x]
   typedef logic [SQUARES_SIDE-1:0][SQUARES_SIDE-1:0] wb_full_t;
+  typedef wb_full_t [WB_TILES-1:0] wb_full_tiles_t;
 
   // ==========================================================================
   // Helpers

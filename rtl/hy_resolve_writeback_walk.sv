@@ -38,12 +38,13 @@ module hy_resolve_writeback_walk
     input  logic                i_ds_rd_data_valid,
     input  hy_tm_data_t         i_ds_rd_data,
 
-    output logic                         o_square_valid,
-    output logic          [SQUARE_W-1:0] o_square_x,
-    output logic          [SQUARE_W-1:0] o_square_y,
-    output hy_tm_square_t                o_square,
-    input  wb_full_t                     i_full,
-    input  logic                         i_write_busy,
+    output logic                          o_square_valid,
+    output logic                          o_square_set,
+    output logic           [SQUARE_W-1:0] o_square_x,
+    output logic           [SQUARE_W-1:0] o_square_y,
+    output hy_tm_square_t                 o_square,
+    input  wb_full_tiles_t                i_full,
+    input  logic                          i_write_busy,
 
     output logic    o_job_valid,
     input  logic    i_job_ready,
@@ -72,6 +73,7 @@ module hy_resolve_writeback_walk
 
   typedef struct packed {
     logic                square;
+    logic                set;
     logic [SQUARE_W-1:0] x;
     logic [SQUARE_W-1:0] y;
   } meta_t;
@@ -151,7 +153,20 @@ module hy_resolve_writeback_walk
       .o_limit_y   (limit_y)
   );
 
-  // Resolved tiles go to the writeback buffer before their first block
+  // Resolved tiles go to the writeback buffer before their first block, and
+  // take its slot sets in turn
+  logic     set_r;
+  wb_full_t full;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      set_r <= 1'b0;
+    end else if (o_tile_read_done && WB_TILES > 1) begin
+      set_r <= !set_r;
+    end
+  end
+
+  assign full             = i_full[set_r];
   assign o_job_valid      = (state_r == ST_JOB) && !spill_r;
   assign o_job.color_addr = color_tile;
   assign o_job.tile       = tile_r;
@@ -198,10 +213,10 @@ module hy_resolve_writeback_walk
     for (int b = 0; b < BLOCKS; b++) begin
       logic [BLOCK_IDX_W-1:0] index;
       index = BLOCK_IDX_W'(b);
-      slots_free[b] = (i_full[{index[BLOCK_IDX_W-1:BLOCK_W], 1'b0}][{index[BLOCK_W-1:0], 1'b0}]
-                       | i_full[{index[BLOCK_IDX_W-1:BLOCK_W], 1'b0}][{index[BLOCK_W-1:0], 1'b1}]
-                       | i_full[{index[BLOCK_IDX_W-1:BLOCK_W], 1'b1}][{index[BLOCK_W-1:0], 1'b0}]
-                       | i_full[{index[BLOCK_IDX_W-1:BLOCK_W], 1'b1}][{index[BLOCK_W-1:0], 1'b1}])
+      slots_free[b] = (full[{index[BLOCK_IDX_W-1:BLOCK_W], 1'b0}][{index[BLOCK_W-1:0], 1'b0}]
+                       | full[{index[BLOCK_IDX_W-1:BLOCK_W], 1'b0}][{index[BLOCK_W-1:0], 1'b1}]
+                       | full[{index[BLOCK_IDX_W-1:BLOCK_W], 1'b1}][{index[BLOCK_W-1:0], 1'b0}]
+                       | full[{index[BLOCK_IDX_W-1:BLOCK_W], 1'b1}][{index[BLOCK_W-1:0], 1'b1}])
                       == 1'b0;
     end
   end
@@ -276,7 +291,7 @@ module hy_resolve_writeback_walk
   assign square_in = (LIMIT_W'({square_x, 2'd0}) < limit_x)
                      && (LIMIT_W'({square_y, 2'd0}) < limit_y);
   assign square_go = (state_r == ST_BLOCK) && resolve_mode && square_in && rd_port_free
-                     && !i_full[square_y][square_x] && meta_ready;
+                     && !full[square_y][square_x] && meta_ready;
 
   // Spill and store quad rows, one segment each
   assign quad_x = {block_x, rd_col_r[QROW_W-1:0]};
@@ -392,7 +407,7 @@ module hy_resolve_writeback_walk
         // A resolve read has left the tile buffer once it is granted, so the
         // buffer is released without waiting for its data
         ST_DRAIN: begin
-          if (!o_col_rd_valid && !o_ds_rd_valid && col_none && ds_none) begin
+          if ((!o_col_rd_valid || col_fire) && !o_ds_rd_valid && col_none && ds_none) begin
             state_r          <= spill_r ? ST_MARK : ST_IDLE;
             o_buf_free_valid <= 1'b1;
             o_tile_read_done <= !spill_r;
@@ -479,6 +494,7 @@ module hy_resolve_writeback_walk
   // Each read has its entry from the load on, so a member granted early
   // always finds it
   assign meta_in.square = square_go;
+  assign meta_in.set    = set_r;
   assign meta_in.x      = square_x;
   assign meta_in.y      = square_y;
   assign meta_empty     = (meta_count == '0);
@@ -533,6 +549,7 @@ module hy_resolve_writeback_walk
   end
 
   assign o_square_valid = read_done && meta.square;
+  assign o_square_set   = meta.set;
   assign o_square_x     = meta.x;
   assign o_square_y     = meta.y;
   assign o_square       = assembled;
