@@ -128,7 +128,9 @@ scoreboard and link behind the youngest in-flight quad of each pixel. Shader
 responses are written into a payload table banked by lane, and a quad is
 ready once it has returned and every predecessor link has been released. A
 picker per lane selects ready quads, the late ones are tested, and every quad
-blends and retires in per-pixel submission order. The protocol is described
+blends and retires in per-pixel submission order. The pickers take quads of a
+tile whose end token has registered ahead of younger ones, because the next
+tile on that buffer waits for the last of them. The protocol is described
 with its model checks in the quad ordering document.
 
 Tile buffers
@@ -154,10 +156,10 @@ The writeback buffer holds one resolved tile in the large build (4 KB) and two
 in the small build (2 KB). A 16x16 tile resolves in 16 clocks but takes 64
 write beats, so the second tile lets the next resolve, and with it the
 release of a tile buffer, proceed while the writer drains. Tiles take the
-slot sets in turn. Each pixel row of a square is one 128-bit word, and the banks
-are split by the row's two low bits and, in the large build, by the word's
-place in the 256-bit beat, so a square is one write to four banks and a beat
-is one read. Every square has a fixed slot with a full bit. The resolve writes
+slot sets in turn. Each pixel row of a square is one 128-bit word, and the
+banks are split by the row's two low bits and, in the large build, by the
+word's place in the 256-bit beat, so a square is one write to four banks and
+a beat is one read. Every square has a fixed slot with a full bit. The resolve writes
 a square only into an empty slot, and takes blocks whose slots are empty
 first. The writer drains four-row bands, one burst per pixel row. A band
 whose remaining squares are all full goes first, as whole tile rows. When no

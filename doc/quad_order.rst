@@ -65,11 +65,13 @@ Reservation
 -----------
 
 A beat whose lane 0 quad has ``tile_first`` set claims its tile buffer, but
-only when the buffer is free. The claim raises ``o_tile_start_valid`` one
-clock later. A tile with ``op.reload`` set takes no beat until
-``i_reload_done``. The buffer stays busy until ``i_buf_free_valid`` names it,
-so the block counts of a buffer only ever belong to one tile. The end token
-closes the claim.
+only when the buffer is free. The claim raises ``o_tile_start_valid`` in the
+same clock and the beat is taken with it, which still sets the clear flags
+before the beat's early test reads them. A tile with ``op.reload`` set takes
+no beat until ``i_reload_done``. The buffer stays busy until
+``i_buf_free_valid`` names it, and can be claimed again in that clock, so the
+block counts of a buffer only ever belong to one tile. The end token closes
+the claim.
 
 Each lane has a free bitmap of ``TAGS/L`` tags, and the lowest free tag is
 kept ready in a next-tag register. A pair takes one tag of each lane, so bit 0
@@ -101,7 +103,10 @@ tag's returned bit is set. Any other response is dropped and pulses
 
 Each lane has one rotating picker per quad bank. The first choice of bank
 alternates between the lanes every clock, and the second lane picks from the
-other banks, so the two picks of one clock never share a quad bank. A lone
+other banks, so the two picks of one clock never share a quad bank. Within a
+bank, quads of a tile whose end token has registered go ahead of the others.
+The next tile on that buffer waits for the last of them, and a rotating
+picker under load can otherwise leave one quad waiting for tens of clocks. A lone
 pick of lane 1 leaves on position 0. The quad and payload RAMs are read in the
 pick clock, and their outputs hold the beat while ``i_ready_ready`` is low.
 
@@ -338,10 +343,10 @@ results of the last run are listed in the following table.
 ===========================================  ==========================================
 Run                                          Result
 ===========================================  ==========================================
-Large build, 6 seeds, fast, slow and race    Pass (82 to 156 races per race run)
-Small build, 6 seeds, fast, slow and race    Pass (54 to 88 races per race run)
-Rate check, large build                      1.943 requests per clock
-Rate check, small build                      0.992 requests per clock
+Large build, 6 seeds, fast, slow and race    Pass (82 to 167 races per race run)
+Small build, 6 seeds, fast, slow and race    Pass (59 to 89 races per race run)
+Rate check, large build                      1.948 requests per clock
+Rate check, small build                      0.997 requests per clock
 Fairness check, both builds                  Pass (target always on beat 2)
 Fault: no same-clock retire compare          Fails in 12 of 12 runs (stall)
 Fault: no scoreboard forwarding              Fails in 12 of 12 runs (stall or order)
@@ -354,7 +359,9 @@ The unit has not been synthesized or timed. The paths most at risk are the
 link stage (RAM output, forwarding, retire compare and the next-state
 decoding of the valid, wait and successor flops in one clock), the retirement
 stage (a 256-to-1 read of the successor tables feeding the wait-bit clears),
-and the 128-bit rotating pickers.
+the 128-bit rotating pickers with their choice between ended-tile and other
+tags, and the buffer claim, which now reaches every clear flag in its own
+clock.
 
 The rate check measures the unit alone with tiles long enough to hide the
 buffer turn. With tiles shorter than about one shader latency the large build

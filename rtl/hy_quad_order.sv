@@ -175,6 +175,39 @@ module hy_quad_order
   // Ready pick
   // ==========================================================================
 
+  // Quads of a tile whose end token has registered go first, because the
+  // next tile on that buffer waits for the last of them to retire
+  logic [     TAGS-1:0][BUF_W-1:0] tag_buf_r;
+  logic [TILE_BUFS-1:0]            ended_r;
+  logic [     TAGS-1:0]            ended_tags;
+
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      if (register_valid[l]) begin
+        tag_buf_r[register[l].tag] <= register[l].q.info.buf_id;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ended_r <= '0;
+    end else begin
+      if (o_tile_start_valid) begin
+        ended_r[o_tile_start.buf_id] <= 1'b0;
+      end
+      if (o_tile_end_valid) begin
+        ended_r[o_tile_end.buf_id] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      ended_tags[t] = ended_r[tag_buf_r[t]];
+    end
+  end
+
   hy_quad_order_pick u_pick (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -183,6 +216,7 @@ module hy_quad_order
       .i_rsp_valid     (rsp_ok),
       .i_rsp           (i_shd_rsp),
       .i_ready_tags    (returned_r & ~waiting),
+      .i_first_tags    (returned_r & ~waiting & ended_tags),
       .o_pick_valid    (pick_valid),
       .o_pick_tag      (pick_tag),
       .o_ready_valid   (o_ready_valid),
@@ -310,15 +344,17 @@ module hy_quad_order
   assert property (p_rsp_ready_high);
 
   // A buffer is claimed again only when every quad of its previous tile has
-  // retired or been killed
+  // retired or been killed. The counts are taken from the claim clock, one
+  // before the start pulse, because the tile's first beat may enter with the
+  // claim.
+  hy_block_flags_t busy_r;
   logic [BLOCKS-1:0] claim_busy;
 
-  always_comb begin
-    for (int k = 0; k < BLOCKS; k++) begin
-      claim_busy[k] = (block_count_r[o_tile_start.buf_id][k] != '0)
-                   || (late_count_r[o_tile_start.buf_id][k] != '0);
-    end
+  always_ff @(posedge i_clk) begin
+    busy_r <= o_blk_busy | o_late_busy;
   end
+
+  assign claim_busy = busy_r[o_tile_start.buf_id];
 
   property p_claim_counts_zero;
     @(posedge i_clk) disable iff (!i_rst_n) o_tile_start_valid |-> claim_busy == '0;

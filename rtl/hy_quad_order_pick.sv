@@ -22,6 +22,7 @@ module hy_quad_order_pick
 
     // Ready tags and picks
     input  logic [ TAGS-1:0]            i_ready_tags,
+    input  logic [ TAGS-1:0]            i_first_tags,
     output logic [LANES-1:0]            o_pick_valid,
     output logic [LANES-1:0][TAG_W-1:0] o_pick_tag,
 
@@ -122,9 +123,10 @@ module hy_quad_order_pick
   // Pickers
   // ==========================================================================
 
-  // Per lane and quad bank a rotating picker over the lane's tags. The first
-  // choice of bank alternates between lanes every clock, and the second lane
-  // takes a bank other than the first lane's.
+  // Per lane and quad bank a rotating picker over the lane's tags, which
+  // takes first tags ahead of the others. The first choice of bank alternates
+  // between lanes every clock, and the second lane takes a bank other than
+  // the first lane's.
   logic                                         out_valid_r;
   logic                                         can_pick;
   logic                                         first_r;
@@ -141,12 +143,14 @@ module hy_quad_order_pick
     for (int l = 0; l < LANES; l++) begin
       for (int k = 0; k < BANKS; k++) begin
         logic [LANE_TAGS-1:0] request;
+        logic [LANE_TAGS-1:0] first;
         for (int i = 0; i < LANE_TAGS; i++) begin
           request[i] = i_ready_tags[make_tag(l, INDEX_W'(i))] &&
               (tag_bank_r[make_tag(l, INDEX_W'(i))] == 2'(k));
+          first[i] = request[i] && i_first_tags[make_tag(l, INDEX_W'(i))];
         end
         bank_any[l][k] = (request != '0);
-        grant[l][k]    = rotate_first(request, pointer_r[l][k]);
+        grant[l][k]    = rotate_first((first != '0) ? first : request, pointer_r[l][k]);
       end
     end
   end

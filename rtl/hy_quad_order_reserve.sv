@@ -133,18 +133,31 @@ module hy_quad_order_reserve
   // ==========================================================================
 
   logic [TILE_BUFS-1:0] buf_busy_r;
+  logic [TILE_BUFS-1:0] buf_free;
   logic                 claimed_r;
   logic                 reload_wait_r;
   logic                 beat;
   logic                 beat_end;
   logic [    BUF_W-1:0] beat_buf;
   logic                 claim;
+  logic                 owned;
   logic                 accept;
+
+  // A buffer is free again in the clock of its release, and a tile's first
+  // beat goes in the clock of its claim unless the tile waits for a reload.
+  // The start pulse follows one clock later and still sets the clear flags
+  // before that beat's early test reads them.
+  always_comb begin
+    for (int b = 0; b < TILE_BUFS; b++) begin
+      buf_free[b] = !buf_busy_r[b] || (i_buf_free_valid && (i_buf_free_id == BUF_W'(b)));
+    end
+  end
 
   assign beat     = i_quad_valid[0];
   assign beat_end = i_quad[0].kind_end;
   assign beat_buf = i_quad[0].info.buf_id;
-  assign claim    = beat && i_quad[0].tile_first && !claimed_r && !buf_busy_r[beat_buf];
+  assign claim    = beat && i_quad[0].tile_first && !claimed_r && buf_free[beat_buf];
+  assign owned    = claimed_r || (claim && !i_quad[0].info.op.reload);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -154,13 +167,14 @@ module hy_quad_order_reserve
       o_tile_start_valid <= 1'b0;
     end else begin
       o_tile_start_valid <= claim;
-      if (claim) begin
-        claimed_r <= 1'b1;
-        reload_wait_r <= i_quad[0].info.op.reload;
-      end else if (accept && beat_end) begin
+      if (accept && beat_end) begin
         claimed_r <= 1'b0;
+      end else if (claim) begin
+        claimed_r <= 1'b1;
       end
-      if (i_reload_done) begin
+      if (claim) begin
+        reload_wait_r <= i_quad[0].info.op.reload;
+      end else if (i_reload_done) begin
         reload_wait_r <= 1'b0;
       end
       for (int b = 0; b < TILE_BUFS; b++) begin
@@ -224,7 +238,7 @@ module hy_quad_order_reserve
   end
 
   assign out_free     = !o_tquad_valid[0] || i_tquad_ready;
-  assign accept       = beat && claimed_r && !reload_wait_r && tags_ok && out_free;
+  assign accept       = beat && owned && !reload_wait_r && tags_ok && out_free;
   assign o_quad_ready = accept;
 
   always_ff @(posedge i_clk) begin
@@ -307,10 +321,10 @@ module hy_quad_order_reserve
     assert property (p_pair_two_lanes);
   end
 
-  property p_claim_free_buffer;
-    @(posedge i_clk) disable iff (!i_rst_n) claim |-> !buf_busy_r[beat_buf];
+  property p_release_claimed;
+    @(posedge i_clk) disable iff (!i_rst_n) i_buf_free_valid |-> buf_busy_r[i_buf_free_id];
   endproperty
-  assert property (p_claim_free_buffer);
+  assert property (p_release_claimed);
 
   // A tag is in exactly one place: free, next-tag register or in use
   always_ff @(posedge i_clk) begin

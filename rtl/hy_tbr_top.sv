@@ -836,12 +836,21 @@ module hy_tbr_top
   // --------------------------------------------------------------------------
 
   // Every quad of the buffer's previous tile has retired or been killed.
-  // The rasterizer's pending triangle counts are not visible here.
+  // The rasterizer's pending triangle counts are not visible here. The
+  // counts are taken from the claim clock, one before the start pulse,
+  // because the tile's first beat may enter with the claim.
+  hy_block_flags_t blk_busy_r;
+  hy_block_flags_t late_busy_r;
   logic [BLOCKS-1:0] claim_blk_busy;
   logic [BLOCKS-1:0] claim_late_busy;
 
-  assign claim_blk_busy  = blk_busy[tile_start.buf_id];
-  assign claim_late_busy = late_busy[tile_start.buf_id];
+  always_ff @(posedge i_clk) begin
+    blk_busy_r  <= blk_busy;
+    late_busy_r <= late_busy;
+  end
+
+  assign claim_blk_busy  = blk_busy_r[tile_start.buf_id];
+  assign claim_late_busy = late_busy_r[tile_start.buf_id];
 
   property p_claim_blocks_idle;
     @(posedge i_clk) disable iff (!i_rst_n)
