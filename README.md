@@ -57,9 +57,10 @@ middle of a frame, the block renders what it has, spills, and resumes.
 - D24S8 early and late depth and stencil tests with all functions and
   operations, per-block coarse bounds.
 - Quad ordering with per-lane tag free lists, a per-pixel scoreboard,
-  successor links, a lane-banked payload table and rotating ready pickers.
-- OpenGL ES 3.0 blending on RGBA8 and RGB10A2, box resolve into a one-tile
-  writeback buffer, fast clears.
+  successor links, a lane-banked payload table and rotating ready pickers
+  that serve ended tiles first.
+- OpenGL ES 3.0 blending on RGBA8 and RGB10A2, box resolve into a writeback
+  buffer of one tile (large build) or two (small build), fast clears.
 - APB4 registers, a four-deep frame queue that captures the render states at
   push, and an AXI4 arbiter with per-client IDs and quotas.
 
@@ -108,13 +109,13 @@ for the empty entries.
 
 | Figure                                          | Large   | Small   | Target      | Met       | Make target              |
 |-------------------------------------------------|---------|---------|-------------|-----------|--------------------------|
-| Quads per clock into the shader interface       | 1.829   | 0.882   | 1.8 / 0.9   | yes / no  | `make measure`           |
-| Same with random depth order                    | 1.622   | 0.763   | reported    | -         | `make measure`           |
-| Same with shaders that discard                  | 1.835   | 0.884   | reported    | -         | `make measure`           |
-| Same with write responses after 200 clocks      | 1.370   | 0.697   | reported    | -         | `make measure`           |
-| Tile buffer hold after the end token, mean/max  | 159/178 | 150/193 | reported    | -         | `make measure`           |
-| Tags from request to retirement, mean/peak      | 190/218 | 93/113  | reported    | -         | `make measure`           |
-| Largest gap between tiles, seeds 1 to 4         | 29      | 3       | 24          | no / yes  | `make measure`           |
+| Quads per clock into the shader interface       | 1.835   | 0.889   | 1.8 / 0.9   | yes / no  | `make measure`           |
+| Same with random depth order                    | 1.630   | 0.767   | reported    | -         | `make measure`           |
+| Same with shaders that discard                  | 1.841   | 0.891   | reported    | -         | `make measure`           |
+| Same with write responses after 200 clocks      | 1.385   | 0.732   | reported    | -         | `make measure`           |
+| Tile buffer hold after the end token, mean/max  | 157/187 | 144/194 | reported    | -         | `make measure`           |
+| Tags from request to retirement, mean/peak      | 191/220 | 94/119  | reported    | -         | `make measure`           |
+| Largest gap between tiles, seeds 1 to 4         | 11      | 2       | 24          | yes / yes | `make measure`           |
 | Entries whose triangle covers no sample         | 1.96 %  | 3.08 %  | under 5 %   | yes / yes | `make measure`           |
 | Binner, triangles touching 1 tile               | 1.000   | 1.000   | 1 per clock | yes / yes | `make test-binner`       |
 | Binner, 2 side-by-side tiles                    | 1.000   | 1.000   | 1 per clock | yes / yes | `make test-binner`       |
@@ -123,12 +124,12 @@ for the empty entries.
 | Top-level binning rate (triangles per clock)    | 0.599   | 0.411   | reported    | -         | `make measure`           |
 | List manager entries per clock (cache hits)     | 2.000   | 2.000   | 2           | yes / yes | `make test-list-manager` |
 
-The largest tile gap of the large build is 3 clocks on seeds 1 and 3, 29 on
-seed 2 and 24 on seed 4 (`tile_gap` in `dv/tests/cases/measure.list`). The
-empty-entry share of the testbench's decoded lists equals the model's in
-both builds (77 of 3,925 and 140 of 4,550 entries). The top-level binning
-rate is bounded by the AXI write port (a 32-byte record and 4 bytes per
-entry), near 0.8 and 0.4 triangles per clock.
+The largest tile gap of the large build is 11 clocks on seed 1 and 2 on
+seeds 2 to 4, and that of the small build 2 on every seed (`tile_gap` in
+`dv/tests/cases/measure.list`). The empty-entry share of the testbench's
+decoded lists equals the model's in both builds (77 of 3,925 and 140 of 4,550
+entries). The top-level binning rate is bounded by the AXI write port (a
+32-byte record and 4 bytes per entry), near 0.8 and 0.4 triangles per clock.
 
 Synthesis has been run per unit only (`make synth-unit`, before placement,
 slow corner). The figures and what is out of date are in
@@ -168,24 +169,34 @@ found during development. A failing top-level test stays in the suite in
 `dv/tests/cases/known_large.list` or `known_small.list`, which `make test`
 runs and reports without failing. Both lists are empty at present.
 
-1. The small build's shader-interface rate misses its target (0.882 against
-   0.9, 6,061 quads in 6,869 clocks). The lost clocks are mostly quads
-   waiting for a tile buffer. A buffer is held about 150 clocks after its end
-   token, 131 of them until its last block is free. A 16x16 tile's blocks
-   tend to finish together, so the next tile's resolve waits in the one-tile
-   writeback buffer for the previous tile's 64 write beats, and the write
-   port then paces the buffer releases. Removing the one clock each tile
-   spends between its claim and its first quad gave 0.886 in a trial that
-   was not kept, because it moved the large build's worst tile gap. A second
-   tile of writeback buffer in the small build has not been tried.
-2. The large build's largest tile gap passes 24 clocks on one of four seeds
-   (29 clocks on seed 2 at tile (3, 5)). The gap depends on which tile has to
-   wait for a buffer, which a one-clock shift in timing changes.
+1. The small build's shader-interface rate misses its target (0.889 against
+   0.9, 6,061 quads in 6,815 clocks). The lost clocks are mostly quads
+   waiting for a tile buffer, then clocks in which the rasterizer offers no
+   quad and the one end token of each tile. A buffer is held about 144
+   clocks after its end token. Most of that is the shader latency of the
+   tile's last quads, which can exceed 120 clocks because the shader model
+   returns one due response per clock in random order, and about 15 clocks
+   from the last response to retirement. A tile's first quad now enters in
+   the clock of its buffer claim, a buffer can be claimed in the clock of
+   its release, and the small build's writeback buffer holds two tiles.
+   These gave 0.889, from 0.882, and the second writeback tile alone left
+   the rate unchanged (it raised the rate with slow write responses).
+   Releasing a tile buffer block by block, so that the next tile need not
+   wait for the slowest quad of the tile before, has not been tried.
+2. The tile gap is met on the four measured seeds, but a tile still waits
+   for the buffer of the tile two before it in the large build, and that
+   buffer waits for the tile's slowest quad. On seed 2 the gap of 29 clocks
+   came from one quad returned by the shader 191 clocks after its request,
+   and from a quad behind it at the same pixel that then waited 43 clocks
+   in the rotating picker. The pickers now take quads of an ended tile
+   first, which removes the second delay. A shader response delayed far
+   past 200 clocks near the end of a tile would still show as a gap.
 3. With random depth order the rate falls, as expected from early kills (a
    two-quad rasterizer is capped near 1.66 quads per clock at 15% kills).
-4. With write responses 200 clocks late the rate falls to 1.370 (large) and 0.697 (small) quads per clock. A tile
-   row is only 4 beats in both builds, so 32 outstanding row bursts carry at
-   most 128 beats per 200 clocks, below what a tile needs.
+4. With write responses 200 clocks late the rate falls to 1.385 (large) and
+   0.732 (small) quads per clock. A tile row is only 4 beats in both builds,
+   so 32 outstanding row bursts carry at most 128 beats per 200 clocks, below
+   what a tile needs.
 5. The full design has not been synthesized. Every array over 4,096 bits
    now goes through a RAM wrapper, and `make synth-large` passed the array
    check, but it did not finish mapping within 75 minutes on a shared
