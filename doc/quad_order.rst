@@ -65,9 +65,9 @@ Reservation
 -----------
 
 A beat whose lane 0 quad has ``tile_first`` set claims its tile buffer, but
-only when the buffer is free. The claim raises ``o_tile_start_valid`` in the
-same clock and the beat is taken with it, which still sets the clear flags
-before the beat's early test reads them. A tile with ``op.reload`` set takes
+only when the buffer is free, and the beat is taken in the claim clock. The
+claim raises ``o_tile_start_valid`` one clock later, which still sets the
+clear flags before the beat's early test reads them. A tile with ``op.reload`` set takes
 no beat until ``i_reload_done``. The buffer stays busy until
 ``i_buf_free_valid`` names it, and can be claimed again in that clock, so the
 block counts of a buffer only ever belong to one tile. The end token closes
@@ -359,9 +359,8 @@ The unit has not been synthesized or timed. The paths most at risk are the
 link stage (RAM output, forwarding, retire compare and the next-state
 decoding of the valid, wait and successor flops in one clock), the retirement
 stage (a 256-to-1 read of the successor tables feeding the wait-bit clears),
-the 128-bit rotating pickers with their choice between ended-tile and other
-tags, and the buffer claim, which now reaches every clear flag in its own
-clock.
+and the 128-bit rotating pickers with their choice between ended-tile and
+other tags.
 
 The rate check measures the unit alone with tiles long enough to hide the
 buffer turn. With tiles shorter than about one shader latency the large build
