@@ -843,16 +843,29 @@ module hy_tbr_top
   // Every quad of the buffer's previous tile has retired or been killed,
   // and no triangle of an earlier tile is pending in the rasterizer. The
   // rasterizer reports the oldest tile with pending triangles in each
-  // buffer, which may be the claiming tile or a later one.
+  // buffer, which may be the claiming tile or a later one. The state is
+  // taken from the claim clock, one before the start pulse, because the
+  // tile's first beat may enter with the claim.
+  hy_block_flags_t blk_busy_r;
+  hy_block_flags_t late_busy_r;
+  logic [TILE_BUFS-1:0][7:0] pend_seq_r;
+  logic [TILE_BUFS-1:0] pend_busy_r;
   logic [BLOCKS-1:0] claim_blk_busy;
   logic [BLOCKS-1:0] claim_late_busy;
-  logic [       7:0] claim_pend_lag;
-  logic              claim_pend_idle;
+  logic [7:0] claim_pend_lag;
+  logic claim_pend_idle;
 
-  assign claim_blk_busy = blk_busy[tile_start.buf_id];
-  assign claim_late_busy = late_busy[tile_start.buf_id];
-  assign claim_pend_lag = tile_start.seq - raster_pend_seq[tile_start.buf_id];
-  assign claim_pend_idle = !raster_pend_busy[tile_start.buf_id] || claim_pend_lag == '0 ||
+  always_ff @(posedge i_clk) begin
+    blk_busy_r  <= blk_busy;
+    late_busy_r <= late_busy;
+    pend_seq_r  <= raster_pend_seq;
+    pend_busy_r <= raster_pend_busy;
+  end
+
+  assign claim_blk_busy = blk_busy_r[tile_start.buf_id];
+  assign claim_late_busy = late_busy_r[tile_start.buf_id];
+  assign claim_pend_lag = tile_start.seq - pend_seq_r[tile_start.buf_id];
+  assign claim_pend_idle = !pend_busy_r[tile_start.buf_id] || claim_pend_lag == '0 ||
       claim_pend_lag[7];
 
   property p_claim_blocks_idle;
