@@ -43,6 +43,14 @@ export SDC_FILE        = $(HY_ROOT)/syn/constraints.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 
+# Hierarchical synthesis maps every kept module once, however often it is
+# instantiated. A flat run of a whole build does not reach technology mapping
+# in over an hour. Modules above 2,000 NAND2 equivalents are kept, which holds
+# the units, the sample lanes and the wide arithmetic, and folds small queues
+# and registers into their parents.
+export SYNTH_HIERARCHICAL      = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 2000
+
 # Synthesis refuses arrays past 4,096 bits, as the RAM wrappers assume.
 # HY_MEMORY_MAX_BITS raises the limit for an exploratory unit run only.
 export SYNTH_MEMORY_MAX_BITS = $(or $(HY_MEMORY_MAX_BITS),4096)

@@ -66,8 +66,11 @@ foreach name [array names macro_count] {
 # Endpoint slacks
 # ----------------------------------------------------------------------------
 
+# Kept modules add real hierarchy (/) to the dotted names of flattened ones.
+# The pin name after the last / is dropped first.
 proc unit_of { name depth } {
-  set parts [split $name "."]
+  regsub {/[^/]*$} $name {} name
+  set parts [split [string map {/ .} $name] "."]
   if { [llength $parts] <= 1 } {
     return "(top)"
   }
