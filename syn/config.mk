@@ -43,11 +43,10 @@ export SDC_FILE        = $(HY_ROOT)/syn/constraints.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 
-# Hierarchical synthesis maps every kept module once, however often it is
-# instantiated. A flat run of a whole build does not reach technology mapping
-# in over an hour. Modules above 2,000 NAND2 equivalents are kept, which holds
-# the units, the sample lanes and the wide arithmetic, and folds small queues
-# and registers into their parents.
+# Hierarchical synthesis, because a flat run of a whole build did not finish
+# mapping in 75 minutes. Modules above 2,000 NAND2 equivalents are kept and
+# mapped one at a time, and small queues and registers are folded into their
+# parents.
 export SYNTH_HIERARCHICAL      = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 2000
 

@@ -130,8 +130,11 @@ both builds (77 of 3,925 and 140 of 4,550 entries). The top-level binning
 rate is bounded by the AXI write port (a 32-byte record and 4 bytes per
 entry), near 0.8 and 0.4 triangles per clock.
 
-Synthesis has been run per unit only (`make synth-unit`, before placement,
-slow corner). The figures and what is out of date are in
+Synthesis figures exist per unit only (`make synth-unit`, before placement,
+slow corner). `make synth-large` now runs hierarchically, but on the shared
+machine it was stopped in ABC mapping after 127 minutes, and
+`make synth-small` was not started, so neither build has a cell count, area
+or worst slack. The unit figures and what is out of date are in
 [syn/README.rst](syn/README.rst).
 
 The formal proofs, measured by `make formal`, are listed in the following
@@ -186,11 +189,14 @@ runs and reports without failing. Both lists are empty at present.
 4. With write responses 200 clocks late the rate falls to 1.370 (large) and 0.697 (small) quads per clock. A tile
    row is only 4 beats in both builds, so 32 outstanding row bursts carry at
    most 128 beats per 200 clocks, below what a tile needs.
-5. The full design has not been synthesized. Every array over 4,096 bits
-   now goes through a RAM wrapper, and `make synth-large` passed the array
-   check, but it did not finish mapping within 75 minutes on a shared
-   machine. Only unit figures exist, several of them from before the latest
-   changes (syn/README.rst), and `make pnr` has not been run.
+5. The full design has not been synthesized, so 425 MHz is not shown for
+   either build. `make synth-large`, run hierarchically, passed the array
+   check after 46 minutes and the flop mapping after 110, with about a third
+   of a core on a shared machine, and was stopped in ABC mapping after
+   127 minutes. `make synth-small` was not started, because only one
+   full build runs at a time. Only unit figures exist, several of them from
+   before the latest changes (syn/README.rst), and `make pnr` has not been
+   run.
 6. Area has not been reduced. Before placement `hy_blend` is about 352,000
    cells, `hy_raster` 197,000 and `hy_binner` 122,000 (the binner grew by
    about 9,800 cells with the sample window). The small build keeps its
