@@ -43,6 +43,13 @@ export SDC_FILE        = $(HY_ROOT)/syn/constraints.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 
+# Hierarchical synthesis, because a flat run of a whole build did not finish
+# mapping in 75 minutes. Modules above 2,000 NAND2 equivalents are kept and
+# mapped one at a time, and small queues and registers are folded into their
+# parents.
+export SYNTH_HIERARCHICAL      = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 2000
+
 # Synthesis refuses arrays past 4,096 bits, as the RAM wrappers assume.
 # HY_MEMORY_MAX_BITS raises the limit for an exploratory unit run only.
 export SYNTH_MEMORY_MAX_BITS = $(or $(HY_MEMORY_MAX_BITS),4096)
