@@ -114,7 +114,7 @@ module hy_binner_window
   end
 
   // ==========================================================================
-  // Stage 3: origin products start, sample offsets with bias
+  // Stage 3: origin products start, sample offsets
   // ==========================================================================
 
   logic   [3:0]      decided3_r;
@@ -173,26 +173,25 @@ module hy_binner_window
     );
   end
 
-  ofs_t [2:0][SAMPLES-1:0] sofs3;
+  ofs_t [2:0][SAMPLES-1:0] xofs3;
+  ofs_t [2:0][SAMPLES-1:0] yofs3;
+  logic [2:0]              bias3;
 
   always_comb begin
-    ofs_t xofs;
-    ofs_t yofs;
-    logic bias;
     for (int e = 0; e < 3; e++) begin
+      for (int k = 0; k < SAMPLES; k++) begin
+        xofs3[e][k] = OFS_W'(dy3_r[e]) * $signed({1'b0, 9'(16 * SAMPLE_X[k])});
+        yofs3[e][k] = OFS_W'(dx3_r[e]) * $signed({1'b0, 9'(16 * SAMPLE_Y[k])});
+      end
+
       // Bias of the edge in stream order. After a swap the reversed edge has
       // the opposite bias, which the sign test below relies on.
-      bias = !((dy3_r[e] == '0 && dx3_r[e] > 0) || dy3_r[e] < 0);
-      for (int k = 0; k < SAMPLES; k++) begin
-        xofs = OFS_W'(dy3_r[e]) * $signed({1'b0, 9'(16 * SAMPLE_X[k])});
-        yofs = OFS_W'(dx3_r[e]) * $signed({1'b0, 9'(16 * SAMPLE_Y[k])});
-        sofs3[e][k] = yofs - xofs - OFS_W'(bias);
-      end
+      bias3[e] = !((dy3_r[e] == '0 && dx3_r[e] > 0) || dy3_r[e] < 0);
     end
   end
 
   // ==========================================================================
-  // Stage 4: pixel steps
+  // Stage 4: sample offsets with bias, pixel steps
   // ==========================================================================
 
   logic   [3:0]              decided4_r;
@@ -200,7 +199,9 @@ module hy_binner_window
   logic   [1:0][        3:0] rowmask4_r;
   ndiff_t [2:0]              dx4_r;
   ndiff_t [2:0]              dy4_r;
-  ofs_t   [2:0][SAMPLES-1:0] sofs4_r;
+  ofs_t   [2:0][SAMPLES-1:0] xofs4_r;
+  ofs_t   [2:0][SAMPLES-1:0] yofs4_r;
+  logic   [2:0]              bias4_r;
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
@@ -209,15 +210,21 @@ module hy_binner_window
       rowmask4_r <= rowmask3_r;
       dx4_r      <= dx3_r;
       dy4_r      <= dy3_r;
-      sofs4_r    <= sofs3;
+      xofs4_r    <= xofs3;
+      yofs4_r    <= yofs3;
+      bias4_r    <= bias3;
     end
   end
 
-  step_t [2:0] dx3x4;
-  step_t [2:0] dy3x4;
+  ofs_t  [2:0][SAMPLES-1:0] sofs4;
+  step_t [2:0]              dx3x4;
+  step_t [2:0]              dy3x4;
 
   always_comb begin
     for (int e = 0; e < 3; e++) begin
+      for (int k = 0; k < SAMPLES; k++) begin
+        sofs4[e][k] = yofs4_r[e][k] - xofs4_r[e][k] - OFS_W'(bias4_r[e]);
+      end
       dx3x4[e] = STEP_W'(dx4_r[e]) + (STEP_W'(dx4_r[e]) <<< 1);
       dy3x4[e] = STEP_W'(dy4_r[e]) + (STEP_W'(dy4_r[e]) <<< 1);
     end
@@ -239,7 +246,7 @@ module hy_binner_window
       decided5_r <= decided4_r;
       colmask5_r <= colmask4_r;
       rowmask5_r <= rowmask4_r;
-      sofs5_r    <= sofs4_r;
+      sofs5_r    <= sofs4;
       for (int e = 0; e < 3; e++) begin
         xstep5_r[e][0] <= '0;
         xstep5_r[e][1] <= STEP_W'(dy4_r[e]);
@@ -253,12 +260,19 @@ module hy_binner_window
     end
   end
 
-  win_t [2:0][SAMPLES-1:0] origin5;
+  win_t  [2:0][SAMPLES-1:0]      origin5;
+  step_t [2:0][        3:0][3:0] step5;
 
+  // Steps are indexed [j][i], row j and column i of the window
   always_comb begin
     for (int e = 0; e < 3; e++) begin
       for (int k = 0; k < SAMPLES; k++) begin
         origin5[e][k] = WIN_W'(pdy5[e]) - WIN_W'(pdx5[e]) + WIN_W'(sofs5_r[e][k]);
+      end
+      for (int j = 0; j < 4; j++) begin
+        for (int i = 0; i < 4; i++) begin
+          step5[e][j][i] = ystep5_r[e][j] - xstep5_r[e][i];
+        end
       end
     end
   end
@@ -267,12 +281,11 @@ module hy_binner_window
   // Stage 6: sample signs and pixel coverage
   // ==========================================================================
 
-  logic  [3:0]              decided6_r;
-  logic  [1:0][        3:0] colmask6_r;
-  logic  [1:0][        3:0] rowmask6_r;
-  win_t  [2:0][SAMPLES-1:0] origin6_r;
-  step_t [2:0][        3:0] xstep6_r;
-  step_t [2:0][        3:0] ystep6_r;
+  logic  [3:0]                   decided6_r;
+  logic  [1:0][        3:0]      colmask6_r;
+  logic  [1:0][        3:0]      rowmask6_r;
+  win_t  [2:0][SAMPLES-1:0]      origin6_r;
+  step_t [2:0][        3:0][3:0] step6_r;
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
@@ -280,26 +293,12 @@ module hy_binner_window
       colmask6_r <= colmask5_r;
       rowmask6_r <= rowmask5_r;
       origin6_r  <= origin5;
-      xstep6_r   <= xstep5_r;
-      ystep6_r   <= ystep5_r;
+      step6_r    <= step5;
     end
   end
 
-  // Pixels and steps are indexed [j][i], row j and column i of the window.
-  // The pixel steps are formed here from the row and column steps, which
-  // need far fewer flops than the sixteen steps of every edge.
-  step_t [2:0][3:0][3:0] step6;
-  logic  [3:0][3:0]      pixel6;
-
-  always_comb begin
-    for (int e = 0; e < 3; e++) begin
-      for (int j = 0; j < 4; j++) begin
-        for (int i = 0; i < 4; i++) begin
-          step6[e][j][i] = ystep6_r[e][j] - xstep6_r[e][i];
-        end
-      end
-    end
-  end
+  // Pixels are indexed [j][i], row j and column i of the window
+  logic [3:0][3:0] pixel6;
 
   always_comb begin
     win_t value;
@@ -310,7 +309,7 @@ module hy_binner_window
         for (int k = 0; k < SAMPLES; k++) begin
           sample_in = 1'b1;
           for (int e = 0; e < 3; e++) begin
-            value = origin6_r[e][k] + (WIN_W'(step6[e][j][i]) <<< 8);
+            value = origin6_r[e][k] + (WIN_W'(step6_r[e][j][i]) <<< 8);
             sample_in = sample_in && (value[WIN_W-1] == i_swap);
           end
           pixel6[j][i] = pixel6[j][i] || sample_in;
