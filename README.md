@@ -211,11 +211,12 @@ runs and reports without failing. Both lists are empty at present.
    full build runs at a time. Only unit figures exist, several of them from
    before the latest changes (syn/README.rst), and `make pnr` has not been
    run.
-6. Area has not been reduced. Before placement `hy_blend` is about 352,000
-   cells, `hy_raster` 197,000 and `hy_binner` 122,000 (the binner grew by
-   about 9,800 cells with the sample window). The small build keeps its
-   color tile buffers in flops and its depth-stencil buffers in 144
-   half-used 32-word regfiles.
+6. Area has been reduced in `hy_raster` only, from 197,355 to 130,977 cells
+   before placement (`make synth-unit`, syn/README.rst), and the slack of
+   the reduced unit has not been measured yet. `hy_blend` is about 352,000
+   cells and `hy_binner` 122,000 (the binner grew by about 9,800 cells with
+   the sample window). The small build keeps its color tile buffers in
+   flops and its depth-stencil buffers in 144 half-used 32-word regfiles.
 7. The list manager proof reaches no write into a list chunk and no flush
    within its depth of 12, so its link and flush properties are not
    exercised. The second shader lane, tile ends and buffer turns of the
