@@ -50,8 +50,10 @@ proof reads one unit under a wrapper that keeps shadow state of the
 transactions in flight and states the unit's input rules as assumptions.
 The units take their sizes (tags, tile buffers, lanes) from the build
 package, so the proofs run on the small build at full size and restrict the
-inputs instead. A bounded proof holds for every input sequence of its depth
-in clocks, reset included. A proof that times out fails the target.
+inputs instead. The list manager proof also sets a smaller cache and shorter
+list chunks through the unit's parameters. A bounded proof holds for every
+input sequence of its depth in clocks, reset included. A proof that times
+out fails the target.
 
 Restrictions
 ------------
@@ -67,11 +69,21 @@ The inputs are restricted as follows, and what they leave out is not proven.
   shader that always accepts and a blender that retires in the next clock.
   The second lane of the large build, tile ends and buffer turns are left
   out.
-* List manager. Four sets of one way, a heap of eight chunks, tile and group
-  lists at x 0 to 3 and y 0 to 1, and OKAY responses. The list map clears
-  512 words one per clock on each pass reset, so the proof cuts the map's
-  outputs free and constrains them to the map's rule (a key is listed once
-  its list was started in this pass). The map itself is not proven.
+* List manager. Two sets of one way, a heap of eight chunks, tile and group
+  lists at x 0 to 1 and y 0 to 1, the two lanes of a beat in different
+  banks, and OKAY responses. A list chunk takes three entries instead of
+  fifteen (the ``CHUNK_FILL`` parameter), so its link sits in word 3. The
+  list map clears 512 words one per clock on each pass reset, so the proof
+  cuts the map's outputs free and constrains them to the map's rule (a key
+  is listed once its list was started in this pass). Record data and the
+  write-combining words are cut free as well, because no property reads
+  them. The narrow tasks also take entries on lane 0 only, run a single
+  pass, keep the AXI ready signals high while the wrapper has room, answer
+  one outstanding read and one outstanding write in every clock, and start
+  every register without reset at zero. The flush tasks accept a single
+  beat. The map, error responses (and with them the dropping of a listed
+  bit after a failed header write), second passes in the narrow tasks and
+  fifteen-entry chunks are not proven.
 
 Reach
 -----
@@ -79,11 +91,27 @@ Reach
 The reach of the bounded proofs is measured by ``make formal-reach`` with
 cover statements at the proof depths. Within 12 clocks the quad ordering
 proof reaches two quads that share a pixel (step 7), a pick (step 10) and a
-pick after two quads came to share a pixel (step 10). The list manager proof
-reaches a record (step 5), a list chunk (step 7) and exhaustion (step 10), but
-no write into a list chunk and no flush. Its link and flush properties
-therefore hold only because their case does not occur within the depth, and
-``make formal-reach`` fails on these two covers.
+pick after two quads came to share a pixel (step 10).
+
+The list manager's tasks are listed in the following table. All of them run
+in ``make formal``, and a cover task fails on a cover that is not reached.
+The steps at which the covers are reached are given in parentheses.
+
+===============  =====  =====  ===================  ==========================================
+Task             Mode   Depth  Inputs               Checks or reaches
+===============  =====  =====  ===================  ==========================================
+``prove``        BMC    12     General              Every property
+``narrow``       BMC    15     Narrow               Every property
+``flush``        BMC    19     Narrow, one beat     Every property, from step 15 on
+``reach``        Cover  12     General              Record (5), list chunk (7), exhaustion (10)
+``reach_link``   Cover  15     Narrow               Header refill (14), link write (14)
+``reach_flush``  Cover  19     Narrow, one beat     Flush with appended entries (18)
+===============  =====  =====  ===================  ==========================================
+
+The link and flush properties are exercised only under the narrow inputs.
+The first 15 steps of the ``flush`` task are left to the ``narrow`` task,
+whose inputs include those of the flush task, and the link and flush
+covers are searched from steps 12 and 16 on. Both keep the runs short.
 
 Simulation forms
 ----------------

@@ -7,7 +7,10 @@ module hy_list_manager
   import hy_list_manager_pkg::*;
 #(
     parameter int SETS = 16,
-    parameter int WAYS = 2
+    parameter int WAYS = 2,
+    // Entries per list chunk before its link. Only 15 meets the memory
+    // format, and the formal proof takes fewer to reach a link sooner.
+    parameter int CHUNK_FILL = 15
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -403,8 +406,9 @@ module hy_list_manager
   assign flush_invalidate = (state_r == ST_WALK) && (take || !flush_line_valid);
 
   hy_list_manager_append #(
-      .SETS(SETS),
-      .WAYS(WAYS)
+      .SETS      (SETS),
+      .WAYS      (WAYS),
+      .CHUNK_FILL(CHUNK_FILL)
   ) u_append (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),

@@ -8,6 +8,7 @@ module hy_list_manager_append
 #(
     parameter int SETS = 16,
     parameter int WAYS = 2,
+    parameter int CHUNK_FILL = 15,
     localparam int LINES = SETS * WAYS,
     localparam int LINE_A_W = $clog2(LINES)
 ) (
@@ -41,6 +42,9 @@ module hy_list_manager_append
     logic [3:0]           fill;
     logic [AXI_WORDS-1:0] mask;
   } line_t;
+
+  // The link follows the last entry and ends a beat
+  localparam logic [3:0] FULL = 4'(CHUNK_FILL);
 
   localparam int PEND_HDR = 0;
   localparam int PEND_EVICT = 1;
@@ -174,8 +178,8 @@ module hy_list_manager_append
       pend_next[l][PEND_EVICT] = lane.valid && lane.evict && (cur.mask != '0);
 
       // Install
-      lane_alloc[l] = lane.valid && lane.entry && (fresh || (lane.kind != KIND_REFILL && cur.fill == 4'd15)
-                                                       || (lane.kind == KIND_REFILL && i_refill[l].fill == 4'd15));
+      lane_alloc[l] = lane.valid && lane.entry && (fresh || (lane.kind != KIND_REFILL && cur.fill == FULL)
+                                                       || (lane.kind == KIND_REFILL && i_refill[l].fill == FULL));
       lane_chunk[l] = (l == 0) ? i_chunk_base : i_chunk_base + CHUNK_W'(lane_alloc[0]);
       case (lane.kind)
         KIND_HIT: nxt = cur;
@@ -193,8 +197,8 @@ module hy_list_manager_append
       end
 
       // Link a full chunk to the next one
-      link                      = !fresh && (nxt.fill == 4'd15);
-      append_addr_next[l]       = beat_addr(i_desc.heap_base, nxt.tail, beat_of(4'd15));
+      link                      = !fresh && (nxt.fill == FULL);
+      append_addr_next[l]       = beat_addr(i_desc.heap_base, nxt.tail, beat_of(FULL));
       append_mask_next[l]       = nxt.mask | AXI_WORDS'(1 << LAST_WORD);
       append_word_next[l]       = 32'(lane_chunk[l]);
       pend_next[l][PEND_APPEND] = lane.valid && lane.entry && link;
@@ -313,6 +317,11 @@ module hy_list_manager_append
   end
 
 `ifndef SYNTHESIS
+  initial begin
+    assert (CHUNK_FILL >= LAST_WORD && CHUNK_FILL <= 15 && (CHUNK_FILL % AXI_WORDS) == LAST_WORD)
+    else $fatal(1, "hy_list_manager_append: link word does not end a beat");
+  end
+
   for (genvar l = 0; l < 2; l++) begin : g_check
     // Strobes cover exactly the valid words of a beat
     property p_strobe_words;

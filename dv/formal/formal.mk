@@ -6,11 +6,14 @@ FORMAL_DIR  := dv/formal
 FORMAL_OUT  := $(BUILD)/formal
 SBY         ?= sby
 
-# Proof and task pairs, all run at once
-FORMAL_RUNS := axi_arbiter:prove quad_order:order quad_order:bound list_manager:prove
+# Proof and task pairs, all run at once. The list manager's cover tasks
+# belong here, because its bounded proofs count only where they reach.
+FORMAL_RUNS := axi_arbiter:prove quad_order:order quad_order:bound list_manager:prove \
+               list_manager:narrow list_manager:flush list_manager:reach \
+               list_manager:reach_link list_manager:reach_flush
 
 # Cover runs at the proof depths, which show what the bounded proofs reach
-FORMAL_REACH := quad_order:reach list_manager:reach
+FORMAL_REACH := quad_order:reach
 
 .PHONY: formal formal-reach
 

@@ -12,7 +12,11 @@ module hy_list_manager_formal
     input logic        i_pass_reset,
     input logic        i_flush_req,
     input logic        i_bin_valid,
-    input hy_bin_t     i_bin,
+    input logic        i_rec_valid,
+    input logic [ 1:0] i_ent_valid,
+    input logic [ 1:0] i_ent_group,
+    input logic [ 1:0] i_ent_x,
+    input logic [ 1:0] i_ent_y,
     input logic        i_ar_ready,
     input logic        i_r_valid,
     input logic [ 1:0] i_r_resp,
@@ -21,16 +25,20 @@ module hy_list_manager_formal
     input logic        i_b_valid
 );
 
-  // Heap of eight chunks, tiles and groups at x 0 to 3 and y 0 to 1
-  localparam int HEAP_MAX  = 8;
-  localparam int HEAP_W    = $clog2(HEAP_MAX);
-  localparam int BURSTS    = 4;
-  localparam int CNT_W     = 6;
-  localparam int HDR_BEATS = 8;
+  // Heap of eight chunks, tiles and groups at x 0 to 1 and y 0 to 1, two
+  // sets of one way and three entries to a list chunk
+  localparam int HEAP_MAX   = 8;
+  localparam int HEAP_W     = $clog2(HEAP_MAX);
+  localparam int BURSTS     = 4;
+  localparam int CNT_W      = 6;
+  localparam int HDR_BEATS  = 4;
+  localparam int SETS       = 2;
+  localparam int WAYS       = 1;
+  localparam int CHUNK_FILL = 3;
 
   localparam logic [AXI_AW-1:0] TILE_HDR_BASE  = AXI_AW'(32'h0001_0000);
   localparam logic [AXI_AW-1:0] GROUP_HDR_BASE = AXI_AW'(32'h0002_0000);
-  localparam int CHUNK_BEATS = CHUNK_BYTES / BEAT_BYTES;
+  localparam int LINK_BEAT = 4 * CHUNK_FILL / BEAT_BYTES;
 
   // ==========================================================================
   // Reset and descriptor
@@ -56,6 +64,24 @@ module hy_list_manager_formal
   end
 
   // ==========================================================================
+  // Binner beat
+  // ==========================================================================
+
+  // Record contents are not checked, so they are left at zero
+  hy_bin_t bin_beat;
+
+  always_comb begin
+    bin_beat           = '0;
+    bin_beat.rec_valid = i_rec_valid;
+    bin_beat.ent_valid = i_ent_valid;
+    bin_beat.ent_group = i_ent_group;
+    for (int e = 0; e < 2; e++) begin
+      bin_beat.ent_index[e][0]            = i_ent_x[e];
+      bin_beat.ent_index[e][TILE_COORD_W] = i_ent_y[e];
+    end
+  end
+
+  // ==========================================================================
   // Unit
   // ==========================================================================
 
@@ -75,8 +101,9 @@ module hy_list_manager_formal
   hy_lm_events_t o_events;
 
   hy_list_manager #(
-      .SETS(4),
-      .WAYS(1)
+      .SETS      (SETS),
+      .WAYS      (WAYS),
+      .CHUNK_FILL(CHUNK_FILL)
   ) u_dut (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -84,7 +111,7 @@ module hy_list_manager_formal
       .i_frame_start    (i_frame_start),
       .i_bin_valid      (i_bin_valid),
       .o_bin_ready      (o_bin_ready),
-      .i_bin            (i_bin),
+      .i_bin            (bin_beat),
       .i_pass_reset     (i_pass_reset),
       .o_pass_reset_done(o_pass_reset_done),
       .i_flush_req      (i_flush_req),
@@ -122,14 +149,34 @@ module hy_list_manager_formal
   logic    binning;
   logic    stopped;
 
+  // Lanes of one beat fall in different banks
+  hy_lm_key_t [1:0] in_key;
+
+  assign in_key[0] = {bin_beat.ent_group[0], bin_beat.ent_index[0]};
+  assign in_key[1] = {bin_beat.ent_group[1], bin_beat.ent_index[1]};
+
   // Unit states by code: stopped 0, binning 1, pass reset 5
   assign binning = (u_dut.state_r == 3'd1);
   assign stopped = (u_dut.state_r == 3'd0);
 
+  // The narrow tasks run one pass, which the first pass reset starts, and
+  // the flush tasks take one beat in it
+  logic       pass_seen_r = 1'b0;
+  logic [1:0] beats_r = '0;
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && i_pass_reset) begin
+      pass_seen_r <= 1'b1;
+    end
+    if (i_rst_n && i_bin_valid && o_bin_ready && (beats_r != 2'd3)) begin
+      beats_r <= beats_r + 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     bin_wait_r <= i_rst_n && i_bin_valid && !o_bin_ready && binning && !o_exhausted
                   && !i_flush_req;
-    bin_held_r <= i_bin;
+    bin_held_r <= bin_beat;
   end
 
   always_comb begin
@@ -143,16 +190,26 @@ module hy_list_manager_formal
       if (i_flush_req) begin
         assume (binning);
       end
-      for (int e = 0; e < 2; e++) begin
-        assume (i_bin.ent_index[e][TILE_IDX_W-1:TILE_COORD_W+1] == '0);
-        assume (i_bin.ent_index[e][TILE_COORD_W-1:2] == '0);
+      if (bin_beat.ent_valid == 2'b11) begin
+        assume (key_bank(in_key[0]) != key_bank(in_key[1]));
       end
+`ifdef HY_NARROW
+      assume (!i_ent_valid[1]);
+      if (pass_seen_r) begin
+        assume (!i_pass_reset);
+      end
+`endif
+`ifdef HY_SHORT
+      if (beats_r != '0) begin
+        assume (!i_bin_valid);
+      end
+`endif
       if (bin_wait_r) begin
         assume (i_bin_valid);
-        assume (i_bin.ent_valid == bin_held_r.ent_valid);
-        assume (i_bin.ent_group == bin_held_r.ent_group);
-        assume (i_bin.ent_index == bin_held_r.ent_index);
-        assume (i_bin.rec_valid || !bin_held_r.rec_valid);
+        assume (bin_beat.ent_valid == bin_held_r.ent_valid);
+        assume (bin_beat.ent_group == bin_held_r.ent_group);
+        assume (bin_beat.ent_index == bin_held_r.ent_index);
+        assume (bin_beat.rec_valid || !bin_held_r.rec_valid);
       end
     end
   end
@@ -165,10 +222,10 @@ module hy_list_manager_formal
   // any depth the solver reaches, so the proof cuts its outputs free and
   // gives them the map's rule instead: a key is listed once a beat has
   // started its list in this pass, and the clear ends at once.
-  logic [15:0] listed_r = '0;
+  logic [7:0] listed_r = '0;
 
-  function automatic logic [3:0] key_slot(hy_lm_key_t key);
-    return {key[KEY_W-1], key[TILE_COORD_W], key[1:0]};
+  function automatic logic [2:0] key_slot(hy_lm_key_t key);
+    return {key[KEY_W-1], key[TILE_COORD_W], key[0]};
   endfunction
 
   always_comb begin
@@ -196,19 +253,19 @@ module hy_list_manager_formal
   // Header memory and reads
   // ==========================================================================
 
-  // Header beat of an address: group flag, tile y bit and tile x bit 1
-  function automatic logic [2:0] header_beat(logic [AXI_AW-1:0] addr);
-    return {addr >= GROUP_HDR_BASE, addr[11], addr[4]};
+  // Header beat of an address: group flag and y bit
+  function automatic logic [1:0] header_beat(logic [AXI_AW-1:0] addr);
+    return {addr >= GROUP_HDR_BASE, addr[11]};
   endfunction
 
   function automatic logic header_space(logic [AXI_AW-1:0] addr);
     logic [AXI_AW-1:0] offset;
     offset = addr - ((addr >= GROUP_HDR_BASE) ? GROUP_HDR_BASE : TILE_HDR_BASE);
-    return (addr >= TILE_HDR_BASE) && (offset[AXI_AW-1:12] == '0) && (offset[10:5] == '0);
+    return (addr >= TILE_HDR_BASE) && (offset[AXI_AW-1:12] == '0) && (offset[10:4] == '0);
   endfunction
 
   logic [HDR_BEATS-1:0][AXI_DW-1:0] header_r;
-  logic [BURSTS-1:0][2:0]           read_beat_r;
+  logic [BURSTS-1:0][1:0]           read_beat_r;
   logic [$clog2(BURSTS+1)-1:0]      read_count_r = '0;
   logic                             ar_take;
 
@@ -275,6 +332,13 @@ module hy_list_manager_formal
       if (i_b_valid) begin
         assume (unanswered_r != '0);
       end
+`ifdef HY_NARROW
+      assume (i_ar_ready == (read_count_r < BURSTS));
+      assume (i_aw_ready == (burst_count_r < BURSTS));
+      assume (i_w_ready == (burst_count_r != '0));
+      assume (i_b_valid == (unanswered_r != '0));
+      assume (i_r_valid == (read_count_r != '0));
+`endif
     end
   end
 
@@ -376,6 +440,12 @@ module hy_list_manager_formal
   assign w_chunk = CHUNK_W'(w_addr >> 6);
   assign link    = o_w.data[AXI_DW-1-:32];
 
+  // The word after a list chunk's last entry carries its link
+  logic link_write;
+
+  assign link_write = w_take && !header_space(w_addr) && !record_r[HEAP_W'(w_chunk)]
+                   && (w_addr[5:BEAT_OFF_W] == 2'(LINK_BEAT)) && o_w.strb[AXI_STRBW-1];
+
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
       // No chunk is handed out twice in a pass, and none past the heap
@@ -397,8 +467,7 @@ module hy_list_manager_formal
       if (w_take && !header_space(w_addr)) begin
         assert (w_chunk < CHUNK_W'(HEAP_MAX));
         assert (allocated_r[HEAP_W'(w_chunk)] || allocate[HEAP_W'(w_chunk)]);
-        if (!record_r[HEAP_W'(w_chunk)] && (w_addr[5:BEAT_OFF_W] == 2'(CHUNK_BEATS - 1))
-            && o_w.strb[AXI_STRBW-1]) begin
+        if (link_write) begin
           assert (link > 32'(w_chunk));
           assert (link < 32'(HEAP_MAX));
           assert (allocated_r[HEAP_W'(link)] && !record_r[HEAP_W'(link)]);
@@ -416,14 +485,20 @@ module hy_list_manager_formal
     end
   end
 
-  // Reach of the depth: a record, a list chunk, a link write and a flush
+  // Reach of the depth: a record, a list chunk, exhaustion, a refill, a
+  // link write and a flush of appended entries. An unreached cover fails.
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
+`ifdef HY_REACH_LINK
+      cover (ar_take);
+      cover (link_write);
+`elsif HY_REACH_FLUSH
+      cover (o_flush_done && (appended_r != '0));
+`else
       cover (rec_take);
       cover (u_dut.take && (u_dut.take_alloc != '0));
-      cover (w_take && !header_space(w_addr) && !record_r[HEAP_W'(w_chunk)]);
       cover (o_exhausted);
-      cover (o_flush_done);
+`endif
     end
   end
 

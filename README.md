@@ -74,8 +74,8 @@ header for software is [sw/hy_tbr_regs.h](sw/hy_tbr_regs.h).
 ## Build and test
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with
-yices, eqy, Verible, ccache, g++ and GNU make. rumur runs the protocol
-models, and the OpenROAD flow runs synthesis.
+yices and boolector, eqy, Verible, ccache, g++ and GNU make. rumur runs the
+protocol models, and the OpenROAD flow runs synthesis.
 
 ```
 make lint test elab coverage formal mutants
@@ -138,16 +138,16 @@ The formal proofs, measured by `make formal`, are listed in the following
 table. Their input restrictions and reach are given in the verification
 document.
 
-| Property group                                                      | Unit              | Engine       | Depth                   | Result            |
-|---------------------------------------------------------------------|-------------------|--------------|-------------------------|-------------------|
-| 64 reads and 32 writes on the bus, per-client quotas, shared pools  | `hy_axi_arbiter`  | smtbmc yices | unbounded (k-induction) | pass              |
-| RREADY held high, each read beat to the client that issued the read | `hy_axi_arbiter`  | smtbmc yices | unbounded (k-induction) | pass              |
-| A tag owned by one quad, one request and one pick per quad          | `hy_quad_order`   | smtbmc yices | 12                      | pass              |
-| A pick only when the quad is first at each of its pixels            | `hy_quad_order`   | smtbmc yices | 12                      | pass              |
-| Request within 4 clocks of registration, pick within 6 of return    | `hy_quad_order`   | smtbmc yices | 12                      | pass              |
-| No chunk handed out twice in a pass, none past the heap             | `hy_list_manager` | smtbmc yices | 12                      | pass              |
-| A link names a later list chunk of the pass                         | `hy_list_manager` | smtbmc yices | 12                      | pass, not reached |
-| After a flush every entry is appended and every write answered      | `hy_list_manager` | smtbmc yices | 12                      | pass, not reached |
+| Property group                                                      | Unit              | Engine                  | Depth                   | Result                   |
+|---------------------------------------------------------------------|-------------------|-------------------------|-------------------------|--------------------------|
+| 64 reads and 32 writes on the bus, per-client quotas, shared pools  | `hy_axi_arbiter`  | smtbmc yices            | unbounded (k-induction) | pass                     |
+| RREADY held high, each read beat to the client that issued the read | `hy_axi_arbiter`  | smtbmc yices            | unbounded (k-induction) | pass                     |
+| A tag owned by one quad, one request and one pick per quad          | `hy_quad_order`   | smtbmc yices            | 12                      | pass                     |
+| A pick only when the quad is first at each of its pixels            | `hy_quad_order`   | smtbmc yices            | 12                      | pass                     |
+| Request within 4 clocks of registration, pick within 6 of return    | `hy_quad_order`   | smtbmc yices            | 12                      | pass                     |
+| No chunk handed out twice in a pass, none past the heap             | `hy_list_manager` | smtbmc boolector, yices | 12, narrow 15 and 19    | pass                     |
+| A link names a later list chunk of the pass                         | `hy_list_manager` | smtbmc boolector        | narrow 15               | pass, reached at step 14 |
+| After a flush every entry is appended and every write answered      | `hy_list_manager` | smtbmc yices            | narrow 19               | pass, reached at step 18 |
 
 The coverage figures, measured by `make coverage`, are listed in the
 following table.
@@ -202,10 +202,15 @@ runs and reports without failing. Both lists are empty at present.
    disables the blender's side-read fairness counter, and no test holds a
    resolve read refused for the eight clocks that engage it. Both are marked
    `known` in the table, and `make mutants` reports them without failing.
-8. The list manager proof reaches no write into a list chunk and no flush
-   within its depth of 12, so its link and flush properties are not
-   exercised. The second shader lane, tile ends and buffer turns of the
-   ordering unit and the list manager's listed map are not proven.
+8. The list manager proofs are bounded and run on a reduced unit (two sets
+   of one way, three entries to a list chunk, two tiles and two groups each
+   way). With general inputs they reach 12 clocks, which hold no link write
+   and no flush. Links and flushes are reached (steps 14 and 18) only under
+   the narrow inputs of the verification document: lane 0, one pass, a
+   prompt memory, registers without reset starting at zero, and one beat
+   for the flush. Error responses, the listed map and fifteen-entry chunks
+   are not proven, and neither are the second shader lane, tile ends and
+   buffer turns of the ordering unit.
 10. The assertion that a reclaimed tile buffer has no pending triangle covers
     the block and late counts only. The pending-triangle counts live inside
     the rasterizer walk and are not visible where the buffer is claimed.
