@@ -27,7 +27,8 @@ Target                  Contents
 ``test-binner``         Binner against the model's tile lists, with and without
                         backpressure, and its rate by triangle shape
 ``test-list-manager``   List manager against the model's lists, small caches,
-                        header refills beside outstanding writes, write errors
+                        header refills beside outstanding writes, write errors,
+                        and slang elaboration of a range of cache sizes
 ``test-quad-order``     Ordering unit under random return order, discard and
                         shader depth, against the model's per-pixel order
 ``test-top``            ``dv/tests/cases/top.list`` and ``review.list`` in both
