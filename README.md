@@ -204,11 +204,10 @@ runs and reports without failing. Both lists are empty at present.
    `known` in the table, and `make mutants` reports them without failing.
 8. The list manager proofs are bounded and run on a reduced unit (two sets
    of one way, three entries to a list chunk, two tiles and two groups each
-   way). With general inputs they reach 12 clocks, which hold no link write
-   and no flush. Links and flushes are reached (steps 14 and 18) only under
-   the narrow inputs of the verification document: lane 0, one pass, a
-   prompt memory, registers without reset starting at zero, and one beat
-   for the flush. Error responses, the listed map and fifteen-entry chunks
+   way). With general inputs they run to 12 clocks. Link writes and flushes
+   are reached (steps 14 and 18) only under the narrow inputs of the
+   verification document: lane 0, one pass, a prompt memory, registers
+   without reset starting at zero, and one beat for the flush. Error responses, the listed map and fifteen-entry chunks
    are not proven, and neither are the second shader lane, tile ends and
    buffer turns of the ordering unit.
 10. The assertion that a reclaimed tile buffer has no pending triangle covers
