@@ -75,8 +75,8 @@ header for software is [sw/hy_tbr_regs.h](sw/hy_tbr_regs.h).
 ## Build and test
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with
-yices, eqy, Verible, ccache, g++ and GNU make. rumur runs the protocol
-models, and the OpenROAD flow runs synthesis.
+yices and boolector, eqy, Verible, ccache, g++ and GNU make. rumur runs the
+protocol models, and the OpenROAD flow runs synthesis.
 
 ```
 make lint test elab coverage formal mutants
@@ -145,16 +145,16 @@ The formal proofs, measured by `make formal`, are listed in the following
 table. Their input restrictions and reach are given in the verification
 document.
 
-| Property group                                                      | Unit              | Engine       | Depth                   | Result            |
-|---------------------------------------------------------------------|-------------------|--------------|-------------------------|-------------------|
-| 64 reads and 32 writes on the bus, per-client quotas, shared pools  | `hy_axi_arbiter`  | smtbmc yices | unbounded (k-induction) | pass              |
-| RREADY held high, each read beat to the client that issued the read | `hy_axi_arbiter`  | smtbmc yices | unbounded (k-induction) | pass              |
-| A tag owned by one quad, one request and one pick per quad          | `hy_quad_order`   | smtbmc yices | 12                      | pass              |
-| A pick only when the quad is first at each of its pixels            | `hy_quad_order`   | smtbmc yices | 12                      | pass              |
-| Request within 4 clocks of registration, pick within 6 of return    | `hy_quad_order`   | smtbmc yices | 12                      | pass              |
-| No chunk handed out twice in a pass, none past the heap             | `hy_list_manager` | smtbmc yices | 12                      | pass              |
-| A link names a later list chunk of the pass                         | `hy_list_manager` | smtbmc yices | 12                      | pass, not reached |
-| After a flush every entry is appended and every write answered      | `hy_list_manager` | smtbmc yices | 12                      | pass, not reached |
+| Property group                                                      | Unit              | Engine                  | Depth                   | Result                   |
+|---------------------------------------------------------------------|-------------------|-------------------------|-------------------------|--------------------------|
+| 64 reads and 32 writes on the bus, per-client quotas, shared pools  | `hy_axi_arbiter`  | smtbmc yices            | unbounded (k-induction) | pass                     |
+| RREADY held high, each read beat to the client that issued the read | `hy_axi_arbiter`  | smtbmc yices            | unbounded (k-induction) | pass                     |
+| A tag owned by one quad, one request and one pick per quad          | `hy_quad_order`   | smtbmc yices            | 12                      | pass                     |
+| A pick only when the quad is first at each of its pixels            | `hy_quad_order`   | smtbmc yices            | 12                      | pass                     |
+| Request within 4 clocks of registration, pick within 6 of return    | `hy_quad_order`   | smtbmc yices            | 12                      | pass                     |
+| No chunk handed out twice in a pass, none past the heap             | `hy_list_manager` | smtbmc boolector, yices | 12, narrow 15 and 19    | pass                     |
+| A link names a later list chunk of the pass                         | `hy_list_manager` | smtbmc boolector        | narrow 15               | pass, reached at step 14 |
+| After a flush every entry is appended and every write answered      | `hy_list_manager` | smtbmc yices            | narrow 19               | pass, reached at step 18 |
 
 The coverage figures, measured by `make coverage`, are listed in the
 following table.
@@ -217,10 +217,14 @@ runs and reports without failing. Both lists are empty at present.
    cells and `hy_binner` 122,000 (the binner grew by about 9,800 cells with
    the sample window). The small build keeps its color tile buffers in
    flops and its depth-stencil buffers in 144 half-used 32-word regfiles.
-7. The list manager proof reaches no write into a list chunk and no flush
-   within its depth of 12, so its link and flush properties are not
-   exercised. The second shader lane, tile ends and buffer turns of the
-   ordering unit and the list manager's listed map are not proven.
+7. The list manager proofs are bounded and run on a reduced unit (two sets
+   of one way, three entries to a list chunk, two tiles and two groups each
+   way). With general inputs they run to 12 clocks. Link writes and flushes
+   are reached (steps 14 and 18) only under the narrow inputs of the
+   verification document: lane 0, one pass, a prompt memory, registers
+   without reset starting at zero, and one beat for the flush. Error responses, the listed map and fifteen-entry chunks
+   are not proven, and neither are the second shader lane, tile ends and
+   buffer turns of the ordering unit.
 10. The `counters` test compares quad counts exactly only in frames without
     late-tested or coarse-rejected quads, and checks them against bounds
     otherwise. The tiles-rendered and partial-render counters are modelled
