@@ -105,8 +105,8 @@ Task             Mode   Depth  Inputs               Checks or reaches
 ``narrow``       BMC    15     Narrow               Every property
 ``flush``        BMC    19     Narrow, one beat     Every property, from step 15 on
 ``reach``        Cover  12     General              Record (5), list chunk (7), exhaustion (10)
-``reach_link``   Cover  15     Narrow               Header refill (14), link write (14)
-``reach_flush``  Cover  19     Narrow, one beat     Flush with appended entries (18)
+``reachlink``    Cover  15     Narrow               Header refill (14), link write (14)
+``reachflush``   Cover  19     Narrow, one beat     Flush with appended entries (18)
 ===============  =====  =====  ===================  ==========================================
 
 The link and flush properties are exercised only under the narrow inputs.

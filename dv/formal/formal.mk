@@ -10,7 +10,7 @@ SBY         ?= sby
 # belong here, because its bounded proofs count only where they reach.
 FORMAL_RUNS := axi_arbiter:prove quad_order:order quad_order:bound list_manager:prove \
                list_manager:narrow list_manager:flush list_manager:reach \
-               list_manager:reach_link list_manager:reach_flush
+               list_manager:reachlink list_manager:reachflush
 
 # Cover runs at the proof depths, which show what the bounded proofs reach
 FORMAL_REACH := quad_order:reach

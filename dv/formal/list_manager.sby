@@ -3,8 +3,8 @@ prove
 narrow
 flush
 reach
-reach_link
-reach_flush
+reachlink
+reachflush
 
 [options]
 prove: mode bmc
@@ -16,12 +16,12 @@ flush: depth 19
 flush: skip 15
 reach: mode cover
 reach: depth 12
-reach_link: mode cover
-reach_link: depth 15
-reach_link: skip 12
-reach_flush: mode cover
-reach_flush: depth 19
-reach_flush: skip 16
+reachlink: mode cover
+reachlink: depth 15
+reachlink: skip 12
+reachflush: mode cover
+reachflush: depth 19
+reachflush: skip 16
 timeout 900
 
 [engines]
@@ -32,16 +32,16 @@ flush: smtbmc yices
 prove: read_slang -DSYNTHESIS -DHY_SMALL -f files.f --top hy_list_manager_formal
 reach: read_slang -DSYNTHESIS -DHY_SMALL -f files.f --top hy_list_manager_formal
 narrow: read_slang -DSYNTHESIS -DHY_SMALL -DHY_NARROW -f files.f --top hy_list_manager_formal
-reach_link: read_slang -DSYNTHESIS -DHY_SMALL -DHY_NARROW -DHY_REACH_LINK -f files.f --top hy_list_manager_formal
+reachlink: read_slang -DSYNTHESIS -DHY_SMALL -DHY_NARROW -DHY_REACH_LINK -f files.f --top hy_list_manager_formal
 flush: read_slang -DSYNTHESIS -DHY_SMALL -DHY_NARROW -DHY_SHORT -f files.f --top hy_list_manager_formal
-reach_flush: read_slang -DSYNTHESIS -DHY_SMALL -DHY_NARROW -DHY_SHORT -DHY_REACH_FLUSH -f files.f --top hy_list_manager_formal
+reachflush: read_slang -DSYNTHESIS -DHY_SMALL -DHY_NARROW -DHY_SHORT -DHY_REACH_FLUSH -f files.f --top hy_list_manager_formal
 prep -top hy_list_manager_formal
 cutpoint w:u_dut.listed w:u_dut.map_clear_busy w:u_dut.u_wr.rec_w_data w:u_dut.u_append.ram_rd_data
 memory_map
 narrow: setundef -zero -init
 flush: setundef -zero -init
-reach_link: setundef -zero -init
-reach_flush: setundef -zero -init
+reachlink: setundef -zero -init
+reachflush: setundef -zero -init
 opt_clean
 
 [file files.f]
