@@ -50,7 +50,6 @@ rtl/hy_setup_seed.sv
 rtl/hy_setup_mul.sv
 rtl/hy_setup_recip.sv
 rtl/hy_setup.sv
-rtl/hy_raster_offsets.sv
 rtl/hy_raster_walk.sv
 rtl/hy_raster_eval.sv
 rtl/hy_raster_issue.sv

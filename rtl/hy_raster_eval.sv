@@ -138,36 +138,26 @@ module hy_raster_eval
   assign tri_e1 = i_table[e1_r.slot];
 
   // ==========================================================================
-  // Stage 2, block products and lane offsets
+  // Stage 2, block products, lane offsets and sample offsets
   // ==========================================================================
 
-  logic                   e2_valid_r;
-  piece_pos_t             e2_r;
-  logic signed [TM_W-1:0] e2_tm_r     [          3];
-  logic signed [GQ_W-1:0] e2_gxq_r;
-  logic signed [GQ_W-1:0] e2_gyq_r;
-  logic signed [LD_W-1:0] e2_ld_r     [PIECE_QUADS] [3];
-  logic signed [LZ_W-1:0] e2_lz_r     [PIECE_QUADS];
-  logic signed [LD_W-1:0] step_x_times[          3] [4];
-  logic signed [LD_W-1:0] step_y_times[          3] [4];
-  logic signed [LZ_W-1:0] grad_x_times[          4];
-  logic signed [LZ_W-1:0] grad_y_times[          4];
+  logic                     e2_valid_r;
+  piece_pos_t               e2_r;
+  logic signed [  TM_W-1:0] e2_tm_r    [          3];
+  logic signed [  GQ_W-1:0] e2_gxq_r;
+  logic signed [  GQ_W-1:0] e2_gyq_r;
+  logic signed [  LD_W-1:0] e2_ld_r    [PIECE_QUADS] [3];
+  logic signed [  LZ_W-1:0] e2_lz_r    [PIECE_QUADS];
+  logic signed [ OFF_W-1:0] e2_ox_r    [          3] [2] [SAMPLES];
+  logic signed [ OFF_W-1:0] e2_oy_r    [          3] [2] [SAMPLES];
+  logic        [QUAD_W-1:0] blk_qx;
+  logic        [QUAD_W-1:0] blk_qy;
   /* verilator lint_off UNUSEDSIGNAL */
-  hy_setup_t              tri_e2;
+  hy_setup_t                tri_e2;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Block and lane positions are multiples 0 to 3 of a step, so the four
-  // multiples of each step and gradient are formed once and selected
-  always_comb begin
-    for (int m = 0; m < 4; m++) begin
-      for (int k = 0; k < 3; k++) begin
-        step_x_times[k][m] = LD_W'($signed(tri_e1.step_x[k])) * LD_W'(m);
-        step_y_times[k][m] = LD_W'($signed(tri_e1.step_y[k])) * LD_W'(m);
-      end
-      grad_x_times[m] = LZ_W'($signed(tri_e1.grad_x)) * LZ_W'(m);
-      grad_y_times[m] = LZ_W'($signed(tri_e1.grad_y)) * LZ_W'(m);
-    end
-  end
+  assign blk_qx = {e1_r.bx, 2'b00};
+  assign blk_qy = {e1_r.by, 2'b00};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -180,20 +170,47 @@ module hy_raster_eval
   always_ff @(posedge i_clk) begin
     if (adv) begin
       e2_r     <= e1_r;
-      e2_gxq_r <= GQ_W'(grad_x_times[2'(e1_r.bx)]) <<< 2;
-      e2_gyq_r <= GQ_W'(grad_y_times[2'(e1_r.by)]) <<< 2;
+      e2_gxq_r <= GQ_W'($signed(tri_e1.grad_x)) * GQ_W'($signed({1'b0, blk_qx}));
+      e2_gyq_r <= GQ_W'($signed(tri_e1.grad_y)) * GQ_W'($signed({1'b0, blk_qy}));
       for (int l = 0; l < PIECE_QUADS; l++) begin
         logic [1:0] dx;
         logic [1:0] dy;
         dx = e1_r.lane_quad[l][1:0];
         dy = e1_r.lane_quad[l][3:2];
-        e2_lz_r[l] <= grad_x_times[dx] + grad_y_times[dy];
+        e2_lz_r[l] <= LZ_W'($signed(
+            tri_e1.grad_x
+        )) * LZ_W'($signed(
+            {1'b0, dx}
+        )) + LZ_W'($signed(
+            tri_e1.grad_y
+        )) * LZ_W'($signed(
+            {1'b0, dy}
+        ));
         for (int k = 0; k < 3; k++) begin
-          e2_ld_r[l][k] <= step_x_times[k][dx] + step_y_times[k][dy];
+          e2_ld_r[l][k] <= LD_W'($signed(tri_e1.step_x[k])) * LD_W'($signed({1'b0, dx})) +
+              LD_W'($signed(tri_e1.step_y[k])) * LD_W'($signed({1'b0, dy}));
         end
       end
       for (int k = 0; k < 3; k++) begin
-        e2_tm_r[k] <= (TM_W'(step_x_times[k][2'(e1_r.bx)]) + TM_W'(step_y_times[k][2'(e1_r.by)])) <<< 2;
+        e2_tm_r[k] <= TM_W'($signed(
+            tri_e1.step_x[k]
+        )) * TM_W'($signed(
+            {1'b0, blk_qx}
+        )) + TM_W'($signed(
+            tri_e1.step_y[k]
+        )) * TM_W'($signed(
+            {1'b0, blk_qy}
+        ));
+        for (int s = 0; s < SAMPLES; s++) begin
+          for (int c = 0; c < 2; c++) begin
+            e2_ox_r[k][c][s] <= OFF_W'($signed(
+                tri_e1.step_x[k]
+            )) * OFF_W'(16 * c + int'(SAMPLE_X[s]));
+            e2_oy_r[k][c][s] <= OFF_W'($signed(
+                tri_e1.step_y[k]
+            )) * OFF_W'(16 * c + int'(SAMPLE_Y[s]));
+          end
+        end
       end
     end
   end
@@ -212,6 +229,8 @@ module hy_raster_eval
   logic signed [  ZPLANE_W-1:0] e3_zp_r;
   logic signed [      LD_W-1:0] e3_ld_r    [PIECE_QUADS] [3];
   logic signed [      LZ_W-1:0] e3_lz_r    [PIECE_QUADS];
+  logic signed [     OFF_W-1:0] e3_ox_r    [          3] [2] [SAMPLES];
+  logic signed [     OFF_W-1:0] e3_oy_r    [          3] [2] [SAMPLES];
   /* verilator lint_off UNUSEDSIGNAL */
   hy_setup_t                    tri_e3;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -227,6 +246,8 @@ module hy_raster_eval
   always_ff @(posedge i_clk) begin
     if (adv) begin
       e3_r    <= e2_r;
+      e3_ox_r <= e2_ox_r;
+      e3_oy_r <= e2_oy_r;
       e3_ld_r <= e2_ld_r;
       e3_lz_r <= e2_lz_r;
       for (int k = 0; k < 3; k++) begin
@@ -247,33 +268,17 @@ module hy_raster_eval
   assign tri_e3 = i_table[e3_r.slot];
 
   // ==========================================================================
-  // Stage 4, quad corner values, sample offsets and quad depth bases
+  // Stage 4, row values and quad depth bases
   // ==========================================================================
 
-  // The sample offsets from the quad corner depend on the triangle only, so
-  // one set serves every lane. They are formed from the slot's steps here
-  // rather than carried down from stage 2.
   logic                         e4_valid_r;
   piece_pos_t                   e4_r;
-  logic signed [EDGE_SAT_W-1:0] e4_quad_r  [PIECE_QUADS] [3];
-  logic signed [     OFF_W-1:0] e4_soff_r  [          3] [4] [SAMPLES];
+  logic signed [EDGE_SAT_W-1:0] e4_row_r   [PIECE_QUADS] [3][      2] [SAMPLES];
+  logic signed [     OFF_W-1:0] e4_ox_r    [          3] [2][SAMPLES];
   logic signed [      ZQ_W-1:0] e4_zq_r    [PIECE_QUADS];
   /* verilator lint_off UNUSEDSIGNAL */
   hy_setup_t                    tri_e4;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  logic signed [     OFF_W-1:0] soff       [          3] [4] [SAMPLES];
-
-  for (genvar k = 0; k < 3; k++) begin : g_soff
-    hy_raster_offsets #(
-        .IN_W (STEP_W),
-        .OUT_W(OFF_W)
-    ) u_soff (
-        .i_slope_x(tri_e3.step_x[k]),
-        .i_slope_y(tri_e3.step_y[k]),
-        .o_offset (soff[k])
-    );
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -285,15 +290,17 @@ module hy_raster_eval
 
   always_ff @(posedge i_clk) begin
     if (adv) begin
-      e4_r <= e3_r;
-
-      e4_soff_r <= soff;
-
-      // Quad corners and depth bases
+      e4_r    <= e3_r;
+      e4_ox_r <= e3_ox_r;
       for (int l = 0; l < PIECE_QUADS; l++) begin
         logic signed [ZPLANE_W-1:0] base;
         for (int k = 0; k < 3; k++) begin
-          e4_quad_r[l][k] <= e3_es_r[k] + (EDGE_SAT_W'(e3_ld_r[l][k]) <<< 5);
+          for (int r = 0; r < 2; r++) begin
+            for (int s = 0; s < SAMPLES; s++) begin
+              e4_row_r[l][k][r][s] <= e3_es_r[k] + (EDGE_SAT_W'(e3_ld_r[l][k]) <<< 5) +
+                  EDGE_SAT_W'(e3_oy_r[k][r][s]);
+            end
+          end
         end
         base = e3_zp_r + (ZPLANE_W'(e3_lz_r[l]) <<< 9);
         if (base > ZPLANE_W'(ZQ_MAX)) begin
@@ -339,7 +346,7 @@ module hy_raster_eval
           cov[l][4*p+s] = pixel_in;
           for (int k = 0; k < 3; k++) begin
             logic signed [EDGE_SAT_W-1:0] value;
-            value = e4_quad_r[l][k] + EDGE_SAT_W'(e4_soff_r[k][p][s]);
+            value = e4_row_r[l][k][p/2][s] + EDGE_SAT_W'(e4_ox_r[k][p%2][s]);
             if (value[EDGE_SAT_W-1]) begin
               cov[l][4*p+s] = 1'b0;
             end

@@ -256,32 +256,9 @@ module hy_raster_issue
   logic          [QUAD_SAMPLES-1:0][ZOFF_W-1:0] s1_z_offset_r;
   logic          [     DEPTH_W-1:0]             s1_zmin_r;
   logic          [     DEPTH_W-1:0]             s1_zmax_r;
-  logic          [QUAD_SAMPLES-1:0][ZOFF_W-1:0] z_offset;
   logic                                         out_adv;
 
   assign s1_free = !s1_valid_r || out_adv;
-
-  // The sample depth offsets 16 (Gx u + Gy v) from the quad corner are
-  // formed from the head triangle's gradients instead of being kept in
-  // every slot
-  logic signed [ZOFF_W-1:0] z_step[4][SAMPLES];
-
-  hy_raster_offsets #(
-      .IN_W (GRAD_W),
-      .OUT_W(ZOFF_W)
-  ) u_zoff (
-      .i_slope_x(i_head.grad_x),
-      .i_slope_y(i_head.grad_y),
-      .o_offset (z_step)
-  );
-
-  always_comb begin
-    for (int p = 0; p < 4; p++) begin
-      for (int s = 0; s < SAMPLES; s++) begin
-        z_offset[4*p+s] = z_step[p][s] <<< 4;
-      end
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -298,7 +275,7 @@ module hy_raster_issue
       s1_state_r    <= i_head.state;
       s1_back_r     <= i_head.back;
       s1_rec_off_r  <= i_head.rec_off;
-      s1_z_offset_r <= z_offset;
+      s1_z_offset_r <= i_head.z_offset;
       s1_zmin_r     <= i_head.zmin;
       s1_zmax_r     <= i_head.zmax;
     end
