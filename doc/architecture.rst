@@ -141,6 +141,21 @@ banks. A tile is cleared by setting per-quad clear flags. A tile claims its
 buffer with its first beat into the early test, quad or end token, so a tile
 with no quad is still cleared or reloaded before it is read out.
 
+Each bank is held in one-read one-write RAMs. A quad writes only the pixels
+it covers and the RAM wrapper writes whole words, so every color bank is
+split into one RAM per pixel, while a depth-stencil bank is one RAM written
+as whole quads. In the large build every bank of every buffer has RAMs of its
+own, 64 quads deep. In the small build a bank of one buffer is 16 quads, half
+of the shallowest macro. The three buffers then share one depth-stencil RAM
+per bank, and a quad of buffer ``b`` at bank row ``r`` is kept in word
+``16b + r``. A store read takes the RAM first, then the late test, then the
+early test, and a reload write waits for a clock in which no test writes the
+RAM. Because a test writes a fixed number of clocks after its read, two test
+writes never meet in one RAM. The small build's color banks stay in flops,
+one array per buffer, bank and pixel, because a shared color RAM would make
+the resolve of one buffer wait for the blending of another. The measured
+cost is given in "Hylia-TBR Synthesis", section 4.5.
+
 Resolve and writeback
 =====================
 

@@ -57,6 +57,10 @@ module hy_depth_stencil
   localparam int FWD_N = 4 * LANES;
   localparam int WR_N = 2 * LANES + 1;
 
+  // Banks shallower than the smallest macro share one RAM across buffers
+  localparam int MACRO_MIN_WORDS = 32;
+  localparam bit SHARED = (BANK_ROWS < MACRO_MIN_WORDS);
+
   logic [31:0] clear_word;
 
   assign clear_word = {i_desc.clear_stencil, i_desc.clear_depth};
@@ -144,6 +148,23 @@ module hy_depth_stencil
     return hit;
   endfunction
 
+  // Every buffer and bank whose RAM holds one of the claimed banks
+  function automatic logic [TILE_BUFS-1:0][BANKS-1:0] ram_hit(
+      logic [TILE_BUFS-1:0][BANKS-1:0] claim);
+    logic [TILE_BUFS-1:0][BANKS-1:0] hit;
+    hit = claim;
+    if (SHARED) begin
+      for (int k = 0; k < TILE_BUFS; k++) begin
+        for (int b = 0; b < BANKS; b++) begin
+          for (int m = 0; m < TILE_BUFS; m++) begin
+            hit[k][b] = hit[k][b] | claim[m][b];
+          end
+        end
+      end
+    end
+    return hit;
+  endfunction
+
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       early_use[l] = early_head_lane[l] && !early_head[l].q.kind_end && !early_head[l].late;
@@ -161,7 +182,7 @@ module hy_depth_stencil
     late_block = !late_credit;
     for (int l = 0; l < LANES; l++) begin
       if (late_use[l]) begin
-        if ((bank_hit(1'b1, late_addr[l]) & side_claim) != '0) begin
+        if ((bank_hit(1'b1, late_addr[l]) & ram_hit(side_claim)) != '0) begin
           late_block = 1'b1;
         end
         for (int i = 0; i < 2 * LANES; i++) begin
@@ -181,7 +202,7 @@ module hy_depth_stencil
     early_block = !early_credit;
     for (int l = 0; l < LANES; l++) begin
       if (early_use[l]) begin
-        if ((bank_hit(1'b1, early_addr[l]) & (side_claim | late_claim)) != '0) begin
+        if ((bank_hit(1'b1, early_addr[l]) & ram_hit(side_claim | late_claim)) != '0) begin
           early_block = 1'b1;
         end
         for (int i = 0; i < 2 * LANES; i++) begin
@@ -244,19 +265,17 @@ module hy_depth_stencil
   hy_tm_data_t      [LANES-1:0] late_wr_data;
   logic                         side_wr;
 
-  // Reload writes take a bank only in clocks where no pipeline writes it
+  // Reload writes take a RAM only in clocks where no pipeline writes it
   always_comb begin
     o_ds_wr_ready = 1'b1;
     for (int l = 0; l < LANES; l++) begin
-      if ((early_wr_valid[l] && (early_wr_addr[l].buf_id == i_ds_wr_addr.buf_id) && (addr_bank(
-              early_wr_addr[l]
-          ) == addr_bank(
-              i_ds_wr_addr
-          ))) || (late_wr_valid[l] && (late_wr_addr[l].buf_id == i_ds_wr_addr.buf_id) && (addr_bank(
-              late_wr_addr[l]
-          ) == addr_bank(
-              i_ds_wr_addr
-          )))) begin
+      if (((bank_hit(
+              early_wr_valid[l], early_wr_addr[l]
+          ) | bank_hit(
+              late_wr_valid[l], late_wr_addr[l]
+          )) & ram_hit(
+              bank_hit(1'b1, i_ds_wr_addr)
+          )) != '0) begin
         o_ds_wr_ready = 1'b0;
       end
     end
@@ -268,7 +287,8 @@ module hy_depth_stencil
   assign wr_data  = {i_ds_wr_data, late_wr_data, early_wr_data};
 
   hy_depth_stencil_mem #(
-      .WR_N(WR_N)
+      .WR_N  (WR_N),
+      .SHARED(SHARED)
   ) u_mem (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -455,9 +475,14 @@ module hy_depth_stencil
           end
         end
       end
-      assert ((side_claim & late_claim) == '0 && (side_claim & early_claim) == '0
-              && (late_claim & early_claim) == '0)
-      else $error("hy_depth_stencil: two reads of one bank");
+      assert ((ram_hit(
+          side_claim
+      ) & late_claim) == '0 && (ram_hit(
+          side_claim
+      ) & early_claim) == '0 && (ram_hit(
+          late_claim
+      ) & early_claim) == '0)
+      else $error("hy_depth_stencil: two reads of one bank RAM");
     end
   end
 

@@ -6,7 +6,8 @@ module hy_depth_stencil_mem
   import hy_pkg::*;
   import hy_depth_stencil_pkg::*;
 #(
-    parameter int WR_N = 3
+    parameter int WR_N   = 3,
+    parameter bit SHARED = 1'b0
 ) (
     input logic        i_clk,
     input logic        i_rst_n,
@@ -35,27 +36,86 @@ module hy_depth_stencil_mem
 );
 
   // ==========================================================================
-  // Write select
+  // RAM map
   // ==========================================================================
 
-  logic        [TILE_BUFS-1:0][BANKS-1:0]            wr_en;
-  logic        [TILE_BUFS-1:0][BANKS-1:0][ROW_W-1:0] wr_row;
-  hy_tm_data_t [TILE_BUFS-1:0][BANKS-1:0]            wr_data;
+  // A shared RAM holds one bank of every buffer, at the buffer's rows. The
+  // caller keeps two buffers from reading or writing one RAM in one clock.
+  localparam int RAMS = SHARED ? BANKS : TILE_BUFS * BANKS;
+  localparam int RAM_W = $clog2(RAMS);
+  localparam int RAM_DEPTH = SHARED ? TILE_BUFS * BANK_ROWS : BANK_ROWS;
+  localparam int RAM_AW = SHARED ? BUF_W + ROW_W : ROW_W;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [RAM_W-1:0] ram_of(int buf_id, int bank);
+    if (SHARED) begin
+      return RAM_W'(bank);
+    end
+    return RAM_W'(buf_id * BANKS + bank);
+  endfunction
+
+  function automatic logic [RAM_AW-1:0] word_of(logic [BUF_W-1:0] buf_id, logic [ROW_W-1:0] row);
+    if (SHARED) begin
+      return RAM_AW'({buf_id, row});
+    end
+    return RAM_AW'(row);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ==========================================================================
+  // Read and write select
+  // ==========================================================================
+
+  logic        [RAMS-1:0]             rd_en;
+  logic        [RAMS-1:0][RAM_AW-1:0] rd_addr;
+  hy_tm_data_t [RAMS-1:0]             rd_data;
+  logic        [RAMS-1:0]             wr_en;
+  logic        [RAMS-1:0][RAM_AW-1:0] wr_addr;
+  hy_tm_data_t [RAMS-1:0]             wr_data;
+
+  always_comb begin
+    rd_en   = '0;
+    rd_addr = '0;
+    for (int k = 0; k < TILE_BUFS; k++) begin
+      for (int b = 0; b < BANKS; b++) begin
+        if (i_rd_en[k][b]) begin
+          rd_en[ram_of(k, b)]   = 1'b1;
+          rd_addr[ram_of(k, b)] = rd_addr[ram_of(k, b)] | word_of(BUF_W'(k), i_rd_row[k][b]);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < TILE_BUFS; k++) begin
+      for (int b = 0; b < BANKS; b++) begin
+        o_rd_data[k][b] = rd_data[ram_of(k, b)];
+      end
+    end
+  end
+
+  // A buffer index past the last buffer writes nothing, which keeps the
+  // shared RAMs' addresses in range before the reset reaches the pipelines
+  logic [WR_N-1:0]            wr_live;
+  logic [WR_N-1:0][RAM_W-1:0] wr_ram;
+
+  always_comb begin
+    for (int i = 0; i < WR_N; i++) begin
+      wr_live[i] = i_wr_valid[i] && (int'(i_wr_addr[i].buf_id) < TILE_BUFS);
+      wr_ram[i]  = ram_of(int'(i_wr_addr[i].buf_id), int'(addr_bank(i_wr_addr[i])));
+    end
+  end
 
   always_comb begin
     wr_en   = '0;
-    wr_row  = '0;
+    wr_addr = '0;
     wr_data = '0;
-    for (int k = 0; k < TILE_BUFS; k++) begin
-      for (int b = 0; b < BANKS; b++) begin
-        for (int i = 0; i < WR_N; i++) begin
-          if (i_wr_valid[i] && (int'(i_wr_addr[i].buf_id) == k) && (int'(addr_bank(
-                  i_wr_addr[i]
-              )) == b)) begin
-            wr_en[k][b]   = 1'b1;
-            wr_row[k][b]  = wr_row[k][b] | addr_row(i_wr_addr[i]);
-            wr_data[k][b] = wr_data[k][b] | i_wr_data[i];
-          end
+    for (int r = 0; r < RAMS; r++) begin
+      for (int i = 0; i < WR_N; i++) begin
+        if (wr_live[i] && (wr_ram[i] == RAM_W'(r))) begin
+          wr_en[r]   = 1'b1;
+          wr_addr[r] = wr_addr[r] | word_of(i_wr_addr[i].buf_id, addr_row(i_wr_addr[i]));
+          wr_data[r] = wr_data[r] | i_wr_data[i];
         end
       end
     end
@@ -65,21 +125,19 @@ module hy_depth_stencil_mem
   // Bank RAMs
   // ==========================================================================
 
-  for (genvar k = 0; k < TILE_BUFS; k++) begin : g_buf
-    for (genvar b = 0; b < BANKS; b++) begin : g_bank
-      hy_ram_1r1w #(
-          .WIDTH($bits(hy_tm_data_t)),
-          .DEPTH(BANK_ROWS)
-      ) u_ram (
-          .i_clk    (i_clk),
-          .i_rd_en  (i_rd_en[k][b]),
-          .i_rd_addr(i_rd_row[k][b]),
-          .o_rd_data(o_rd_data[k][b]),
-          .i_wr_en  (wr_en[k][b]),
-          .i_wr_addr(wr_row[k][b]),
-          .i_wr_data(wr_data[k][b])
-      );
-    end
+  for (genvar r = 0; r < RAMS; r++) begin : g_ram
+    hy_ram_1r1w #(
+        .WIDTH($bits(hy_tm_data_t)),
+        .DEPTH(RAM_DEPTH)
+    ) u_ram (
+        .i_clk    (i_clk),
+        .i_rd_en  (rd_en[r]),
+        .i_rd_addr(rd_addr[r]),
+        .o_rd_data(rd_data[r]),
+        .i_wr_en  (wr_en[r]),
+        .i_wr_addr(wr_addr[r]),
+        .i_wr_data(wr_data[r])
+    );
   end
 
   // ==========================================================================
@@ -154,21 +212,6 @@ module hy_depth_stencil_mem
 `ifndef SYNTHESIS
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
-      for (int k = 0; k < TILE_BUFS; k++) begin
-        for (int b = 0; b < BANKS; b++) begin
-          int writers;
-          writers = 0;
-          for (int i = 0; i < WR_N; i++) begin
-            if (i_wr_valid[i] && (int'(i_wr_addr[i].buf_id) == k) && (int'(addr_bank(
-                    i_wr_addr[i]
-                )) == b)) begin
-              writers++;
-            end
-          end
-          assert (writers <= 1)
-          else $error("hy_depth_stencil_mem: two writes to buffer %0d bank %0d", k, b);
-        end
-      end
       for (int i = 0; i < WR_N; i++) begin
         if (i_wr_valid[i]) begin
           assert (int'(i_wr_addr[i].buf_id) < TILE_BUFS)
@@ -223,31 +266,42 @@ module hy_depth_stencil_mem
   endproperty
   assert property (p_flags_stable);
 
-  // Every bank RAM has one write port
-  for (genvar k = 0; k < TILE_BUFS; k++) begin : g_buf_check
-    for (genvar b = 0; b < BANKS; b++) begin : g_bank_check
-      logic [WR_N-1:0] writers;
+  // Every RAM has one read and one write port
+  for (genvar r = 0; r < RAMS; r++) begin : g_ram_check
+    logic [TILE_BUFS*BANKS-1:0] readers;
+    logic [           WR_N-1:0] writers;
 
-      always_comb begin
-        for (int i = 0; i < WR_N; i++) begin
-          writers[i] = i_wr_valid[i] && (int'(i_wr_addr[i].buf_id) == k) &&
-              (int'(addr_bank(i_wr_addr[i])) == b);
+    always_comb begin
+      for (int k = 0; k < TILE_BUFS; k++) begin
+        for (int b = 0; b < BANKS; b++) begin
+          readers[k*BANKS+b] = i_rd_en[k][b] && (ram_of(k, b) == RAM_W'(r));
         end
       end
-
-      property p_one_writer;
-        @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-            writers
-        );
-      endproperty
-      assert property (p_one_writer);
-
-      property p_write_enable;
-        @(posedge i_clk) disable iff (!i_rst_n) wr_en[k][b] == (writers != '0);
-      endproperty
-      assert property (p_write_enable);
+      for (int i = 0; i < WR_N; i++) begin
+        writers[i] = wr_live[i] && (wr_ram[i] == RAM_W'(r));
+      end
     end
+
+    property p_one_reader;
+      @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+          readers
+      );
+    endproperty
+    assert property (p_one_reader);
+
+    property p_one_writer;
+      @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+          writers
+      );
+    endproperty
+    assert property (p_one_writer);
+
+    property p_write_enable;
+      @(posedge i_clk) disable iff (!i_rst_n) wr_en[r] == (writers != '0);
+    endproperty
+    assert property (p_write_enable);
   end
+
 `endif
 
 endmodule

@@ -14,15 +14,15 @@ module tb_ram;
   localparam int CYCLES = 40000;
   localparam int MIN_READS = 500;
   localparam int ONE_RW = 7;
-  localparam int ONE_R1W = 9;
+  localparam int ONE_R1W = 10;
 
   localparam int RW_WIDTH[ONE_RW] = '{256, 256, 100, 70, 40, 300, 48};
   localparam int RW_DEPTH[ONE_RW] = '{256, 64, 200, 300, 2048, 40, 64};
   localparam bit RW_MAPPED[ONE_RW] = '{1, 1, 1, 1, 1, 1, 0};
 
-  localparam int R1W_WIDTH[ONE_R1W] = '{128, 512, 512, 257, 64, 50, 100, 256, 60};
-  localparam int R1W_DEPTH[ONE_R1W] = '{64, 64, 16, 32, 1024, 100, 50, 17, 40};
-  localparam bit R1W_MAPPED[ONE_R1W] = '{1, 1, 1, 1, 1, 1, 1, 1, 0};
+  localparam int R1W_WIDTH[ONE_R1W] = '{128, 512, 512, 257, 64, 50, 100, 256, 512, 60};
+  localparam int R1W_DEPTH[ONE_R1W] = '{64, 64, 16, 32, 1024, 100, 50, 17, 48, 40};
+  localparam bit R1W_MAPPED[ONE_R1W] = '{1, 1, 1, 1, 1, 1, 1, 1, 1, 0};
 
   logic clk;
   logic rst;

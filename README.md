@@ -191,11 +191,12 @@ runs and reports without failing. Both lists are empty at present.
    check, but it did not finish mapping within 75 minutes on a shared
    machine. Only unit figures exist, several of them from before the latest
    changes (syn/README.rst), and `make pnr` has not been run.
-6. Area has not been reduced. Before placement `hy_blend` is about 352,000
-   cells, `hy_raster` 197,000 and `hy_binner` 122,000 (the binner grew by
-   about 9,800 cells with the sample window). The small build keeps its
-   color tile buffers in flops and its depth-stencil buffers in 144
-   half-used 32-word regfiles.
+6. Area has not been reduced apart from the small build's depth-stencil
+   buffers. Before placement `hy_blend` is about 352,000 cells, `hy_raster`
+   197,000 and `hy_binner` 122,000 (the binner grew by about 9,800 cells
+   with the sample window). The small build keeps its color tile buffers in
+   flops, because RAMs shared between buffers lowered its rate
+   ("Hylia-TBR Synthesis", section 4.5).
 7. Two planted faults survive. M17 sets the binner's `sent_r` to one at
    reset, a value that is never read, so no test can kill it and eqy cannot
    show it equivalent (two rows, M05 and M13, are already waived). M10
