@@ -54,12 +54,13 @@ include dv/tb/tb.mk
 include dv/unit/quad_order/unit.mk
 include dv/unit/list_manager/unit.mk
 include dv/unit/binner/unit.mk
+include dv/unit/blend/unit.mk
 include dv/unit/ram/unit.mk
 include dv/mutants/mutants.mk
 include dv/coverage/coverage.mk
 include dv/formal/formal.mk
 
-test: test-ref test-ram test-list-manager test-binner test-quad-order test-top measure
+test: test-ref test-ram test-list-manager test-binner test-blend test-quad-order test-top measure
 
 # ----------------------------------------------------------------------------
 # Protocol models (outside CI)

@@ -6,6 +6,7 @@
 // quad in cycle 1, writes the tile buffer in cycle 6 and retires in cycle 7.
 module hy_blend_lane
   import hy_pkg::*;
+  import hy_blend_pkg::*;
 (
     input logic            i_clk,
     input logic            i_rst_n,
@@ -32,7 +33,6 @@ module hy_blend_lane
 );
 
   localparam int LAST = 7;
-  localparam int CH_W = 10;
 
   // ==========================================================================
   // Control pipeline
@@ -80,7 +80,7 @@ module hy_blend_lane
   end
 
   // ==========================================================================
-  // Cycle 1: source and constant conversion
+  // Cycle 1: source and constant conversion, factor decode
   // ==========================================================================
 
   hy_qcolor_t                          s1_color;
@@ -101,47 +101,141 @@ module hy_blend_lane
 
   // (c * max + 2^15) >> 16, with the multiply by 2^n - 1 as a shift and subtract
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [CH_W-1:0] convert(logic [COLOR_W-1:0] c, logic [3:0] n);
+  function automatic logic [RGB_W-1:0] convert(logic [COLOR_W-1:0] c, logic [3:0] n);
     logic [27:0] scaled;
     scaled = ({12'd0, c} << n) - {12'd0, c} + 28'h0008000;
-    return CH_W'(scaled >> 16);
+    return RGB_W'(scaled >> 16);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // A 2-bit alpha counts the thresholds ceil((2^16 k - 2^15) / 3), k = 1 to 3,
+  // that c reaches. An 8-bit alpha equals the RGBA8 conversion at RGB width.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [ALPHA_W-1:0] convert_alpha(logic wide, logic [COLOR_W-1:0] c,
+                                                       logic [RGB_W-1:0] at_rgb_width);
+    if (wide) begin
+      return ALPHA_W'(c >= COLOR_W'(10923)) + ALPHA_W'(c >= COLOR_W'(32768)) +
+          ALPHA_W'(c >= COLOR_W'(54614));
+    end
+    return at_rgb_width[ALPHA_W-1:0];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic [3:0] bits_rgb;
-  logic [3:0] bits_alpha;
 
-  assign bits_rgb   = i_wide ? 4'd10 : 4'd8;
-  assign bits_alpha = i_wide ? 4'd2 : 4'd8;
+  assign bits_rgb = i_wide ? 4'd10 : 4'd8;
 
-  logic             [     3:0][     3:0][CH_W-1:0] s2_src;
-  logic             [     3:0][CH_W-1:0]           s2_src_alpha_rgb;
-  logic             [     3:0][CH_W-1:0]           s2_const;
-  logic             [CH_W-1:0]                     s2_const_alpha_rgb;
-  hy_tm_data_t                                     s2_dst;
-  hy_blend_factor_e                                s2_src_rgb;
-  hy_blend_factor_e                                s2_dst_rgb;
-  hy_blend_factor_e                                s2_src_alpha;
-  hy_blend_factor_e                                s2_dst_alpha;
+  logic [      3:0][RGB_W-1:0] src_alpha_rgb;
+  logic [RGB_W-1:0]            const_alpha_rgb;
+
+  always_comb begin
+    for (int p = 0; p < 4; p++) begin
+      src_alpha_rgb[p] = convert(s1_color[p][3], bits_rgb);
+    end
+    const_alpha_rgb = convert(s1_const[3], bits_rgb);
+  end
+
+  // The format is taken once per quad here, so that the sample datapaths
+  // start from a register rather than from the descriptor
+  logic                                    wide_r;
+  hy_blend_color_t  [      3:0]            s2_src;
+  logic             [      3:0][RGB_W-1:0] s2_src_alpha_rgb;
+  hy_blend_color_t                         s2_const;
+  logic             [RGB_W-1:0]            s2_const_alpha_rgb;
+  hy_tm_data_t                             s2_dst;
+  hy_blend_factor_e                        s2_src_rgb;
+  hy_blend_factor_e                        s2_dst_rgb;
+  hy_blend_factor_e                        s2_src_alpha;
+  hy_blend_factor_e                        s2_dst_alpha;
+  hy_blend_fsel_t                          s2_sel_src_rgb;
+  hy_blend_fsel_t                          s2_sel_dst_rgb;
+  hy_blend_fsel_t                          s2_sel_src_alpha;
+  hy_blend_fsel_t                          s2_sel_dst_alpha;
 
   always_ff @(posedge i_clk) begin
+    wide_r <= i_wide;
     for (int p = 0; p < 4; p++) begin
       for (int c = 0; c < 3; c++) begin
-        s2_src[p][c] <= convert(s1_color[p][c], bits_rgb);
+        s2_src[p].rgb[c] <= convert(s1_color[p][c], bits_rgb);
       end
-      s2_src[p][3]        <= convert(s1_color[p][3], bits_alpha);
-      s2_src_alpha_rgb[p] <= convert(s1_color[p][3], bits_rgb);
+      s2_src[p].alpha     <= convert_alpha(i_wide, s1_color[p][3], src_alpha_rgb[p]);
+      s2_src_alpha_rgb[p] <= src_alpha_rgb[p];
     end
     for (int c = 0; c < 3; c++) begin
-      s2_const[c] <= convert(s1_const[c], bits_rgb);
+      s2_const.rgb[c] <= convert(s1_const[c], bits_rgb);
     end
-    s2_const[3]        <= convert(s1_const[3], bits_alpha);
-    s2_const_alpha_rgb <= convert(s1_const[3], bits_rgb);
+    s2_const.alpha     <= convert_alpha(i_wide, s1_const[3], const_alpha_rgb);
+    s2_const_alpha_rgb <= const_alpha_rgb;
     s2_dst             <= i_dst;
     s2_src_rgb         <= s1_src_rgb;
     s2_dst_rgb         <= s1_dst_rgb;
     s2_src_alpha       <= s1_src_alpha;
     s2_dst_alpha       <= s1_dst_alpha;
+    s2_sel_src_rgb     <= factor_select(s1_src_rgb, 1'b0);
+    s2_sel_dst_rgb     <= factor_select(s1_dst_rgb, 1'b0);
+    s2_sel_src_alpha   <= factor_select(s1_src_alpha, 1'b1);
+    s2_sel_dst_alpha   <= factor_select(s1_dst_alpha, 1'b1);
+  end
+
+  // ==========================================================================
+  // Cycle 2: pixel factors
+  // ==========================================================================
+
+  logic            [RGB_W-1:0] max_rgb;
+  logic            [RGB_W-1:0] max_alpha;
+  hy_blend_color_t [      3:0] pixel_fs;
+  hy_blend_color_t [      3:0] pixel_fd;
+
+  assign max_rgb   = rgb_max(wide_r);
+  assign max_alpha = RGB_W'(alpha_max(wide_r));
+
+  always_comb begin
+    for (int p = 0; p < 4; p++) begin
+      for (int c = 0; c < 3; c++) begin
+        pixel_fs[p].rgb[c] = pixel_factor(
+          s2_src_rgb,
+          1'b0,
+          max_rgb,
+          s2_src[p].rgb[c],
+          s2_src_alpha_rgb[p],
+          s2_const.rgb[c],
+          s2_const_alpha_rgb
+        );
+        pixel_fd[p].rgb[c] = pixel_factor(
+          s2_dst_rgb,
+          1'b0,
+          max_rgb,
+          s2_src[p].rgb[c],
+          s2_src_alpha_rgb[p],
+          s2_const.rgb[c],
+          s2_const_alpha_rgb
+        );
+      end
+      pixel_fs[p].alpha = ALPHA_W'(pixel_factor(
+        s2_src_alpha,
+        1'b1,
+        max_alpha,
+        RGB_W'(s2_src[p].alpha),
+        RGB_W'(s2_src[p].alpha),
+        RGB_W'(s2_const.alpha),
+        RGB_W'(s2_const.alpha)
+      ));
+      pixel_fd[p].alpha = ALPHA_W'(pixel_factor(
+        s2_dst_alpha,
+        1'b1,
+        max_alpha,
+        RGB_W'(s2_src[p].alpha),
+        RGB_W'(s2_src[p].alpha),
+        RGB_W'(s2_const.alpha),
+        RGB_W'(s2_const.alpha)
+      ));
+    end
+  end
+
+  hy_blend_color_t [3:0] s3_src;
+
+  always_ff @(posedge i_clk) begin
+    s3_src <= s2_src;
   end
 
   // ==========================================================================
@@ -152,23 +246,24 @@ module hy_blend_lane
 
   for (genvar gs = 0; gs < QUAD_SAMPLES; gs++) begin : g_sample
     hy_blend_sample u_sample (
-        .i_clk            (i_clk),
-        .i_wide           (i_wide),
-        .i_src            (s2_src[gs/SAMPLES]),
-        .i_src_alpha_rgb  (s2_src_alpha_rgb[gs/SAMPLES]),
-        .i_const          (s2_const),
-        .i_const_alpha_rgb(s2_const_alpha_rgb),
-        .i_dst            (s2_dst[gs]),
-        .i_src_rgb        (s2_src_rgb),
-        .i_dst_rgb        (s2_dst_rgb),
-        .i_src_alpha      (s2_src_alpha),
-        .i_dst_alpha      (s2_dst_alpha),
-        .i_blend_en       (ctl_r[5].blend_en),
-        .i_eq_rgb         (ctl_r[5].eq_rgb),
-        .i_eq_alpha       (ctl_r[5].eq_alpha),
-        .i_mask           (ctl_r[5].mask),
-        .i_cov            (ctl_r[5].cov[gs]),
-        .o_word           (s6_word[gs])
+        .i_clk          (i_clk),
+        .i_wide         (wide_r),
+        .i_src          (s2_src[gs/SAMPLES]),
+        .i_src_alpha_rgb(s2_src_alpha_rgb[gs/SAMPLES]),
+        .i_pixel_fs     (pixel_fs[gs/SAMPLES]),
+        .i_pixel_fd     (pixel_fd[gs/SAMPLES]),
+        .i_sel_src_rgb  (s2_sel_src_rgb),
+        .i_sel_dst_rgb  (s2_sel_dst_rgb),
+        .i_sel_src_alpha(s2_sel_src_alpha),
+        .i_sel_dst_alpha(s2_sel_dst_alpha),
+        .i_dst          (s2_dst[gs]),
+        .i_eq_src       (s3_src[gs/SAMPLES]),
+        .i_blend_en     (ctl_r[3].blend_en),
+        .i_eq_rgb       (ctl_r[3].eq_rgb),
+        .i_eq_alpha     (ctl_r[3].eq_alpha),
+        .i_mask         (ctl_r[3].mask),
+        .i_cov          (ctl_r[3].cov[gs]),
+        .o_word         (s6_word[gs])
     );
   end
 

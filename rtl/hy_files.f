@@ -4,6 +4,7 @@ rtl/hy_binner_pkg.sv
 rtl/hy_list_manager_pkg.sv
 rtl/hy_tile_scheduler_pkg.sv
 rtl/hy_depth_stencil_pkg.sv
+rtl/hy_blend_pkg.sv
 rtl/hy_resolve_writeback_pkg.sv
 rtl/macros/hy_fakeram_model.sv
 rtl/macros/hy_fakeregfile_model.sv
