@@ -181,54 +181,29 @@ module hy_blend_lane
   // Cycle 2: pixel factors
   // ==========================================================================
 
-  logic            [RGB_W-1:0] max_rgb;
-  logic            [RGB_W-1:0] max_alpha;
-  hy_blend_color_t [      3:0] pixel_fs;
-  hy_blend_color_t [      3:0] pixel_fd;
-
-  assign max_rgb   = rgb_max(wide_r);
-  assign max_alpha = RGB_W'(alpha_max(wide_r));
+  hy_blend_color_t [3:0] pixel_fs;
+  hy_blend_color_t [3:0] pixel_fd;
 
   always_comb begin
     for (int p = 0; p < 4; p++) begin
-      for (int c = 0; c < 3; c++) begin
-        pixel_fs[p].rgb[c] = pixel_factor(
-          s2_src_rgb,
-          1'b0,
-          max_rgb,
-          s2_src[p].rgb[c],
-          s2_src_alpha_rgb[p],
-          s2_const.rgb[c],
-          s2_const_alpha_rgb
-        );
-        pixel_fd[p].rgb[c] = pixel_factor(
-          s2_dst_rgb,
-          1'b0,
-          max_rgb,
-          s2_src[p].rgb[c],
-          s2_src_alpha_rgb[p],
-          s2_const.rgb[c],
-          s2_const_alpha_rgb
-        );
-      end
-      pixel_fs[p].alpha = ALPHA_W'(pixel_factor(
+      pixel_fs[p] = pixel_color_factor(
+        s2_src_rgb,
         s2_src_alpha,
-        1'b1,
-        max_alpha,
-        RGB_W'(s2_src[p].alpha),
-        RGB_W'(s2_src[p].alpha),
-        RGB_W'(s2_const.alpha),
-        RGB_W'(s2_const.alpha)
-      ));
-      pixel_fd[p].alpha = ALPHA_W'(pixel_factor(
+        wide_r,
+        s2_src[p],
+        s2_src_alpha_rgb[p],
+        s2_const,
+        s2_const_alpha_rgb
+      );
+      pixel_fd[p] = pixel_color_factor(
+        s2_dst_rgb,
         s2_dst_alpha,
-        1'b1,
-        max_alpha,
-        RGB_W'(s2_src[p].alpha),
-        RGB_W'(s2_src[p].alpha),
-        RGB_W'(s2_const.alpha),
-        RGB_W'(s2_const.alpha)
-      ));
+        wide_r,
+        s2_src[p],
+        s2_src_alpha_rgb[p],
+        s2_const,
+        s2_const_alpha_rgb
+      );
     end
   end
 

@@ -28,6 +28,18 @@ package hy_blend_pkg;
   } hy_blend_prod_t;
 
   // ==========================================================================
+  // Channel maxima
+  // ==========================================================================
+
+  function automatic logic [RGB_W-1:0] rgb_max(logic wide);
+    return wide ? RGB_W'(1023) : RGB_W'(255);
+  endfunction
+
+  function automatic logic [ALPHA_W-1:0] alpha_max(logic wide);
+    return wide ? ALPHA_W'(3) : ALPHA_W'(255);
+  endfunction
+
+  // ==========================================================================
   // Factor selection
   // ==========================================================================
 
@@ -79,17 +91,42 @@ package hy_blend_pkg;
     return factor_inverts(code) ? base ^ max : base;
   endfunction
 
+  function automatic hy_blend_color_t pixel_color_factor(
+      hy_blend_factor_e code_rgb, hy_blend_factor_e code_alpha, logic wide, hy_blend_color_t s,
+      logic [RGB_W-1:0] as, hy_blend_color_t c, logic [RGB_W-1:0] ac);
+    hy_blend_color_t factor;
+    for (int k = 0; k < 3; k++) begin
+      factor.rgb[k] = pixel_factor(code_rgb, 1'b0, rgb_max(wide), s.rgb[k], as, c.rgb[k], ac);
+    end
+    factor.alpha = ALPHA_W'(pixel_factor(
+        code_alpha,
+        1'b1,
+        RGB_W'(alpha_max(
+            wide
+        )),
+        RGB_W'(s.alpha),
+        RGB_W'(s.alpha),
+        RGB_W'(c.alpha),
+        RGB_W'(c.alpha)
+    ));
+    return factor;
+  endfunction
+
   // ==========================================================================
   // Format helpers
   // ==========================================================================
 
-  function automatic logic [RGB_W-1:0] rgb_max(logic wide);
-    return wide ? RGB_W'(1023) : RGB_W'(255);
+  // Bit n of a channel-wide value, n being the channel width in the format
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic width_bit(logic [RGB_W:0] value, logic wide, logic alpha);
+    if (wide && alpha) begin
+      return value[2];
+    end else if (wide) begin
+      return value[10];
+    end
+    return value[8];
   endfunction
-
-  function automatic logic [ALPHA_W-1:0] alpha_max(logic wide);
-    return wide ? ALPHA_W'(3) : ALPHA_W'(255);
-  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic hy_blend_color_t unpack_color(logic wide, logic [31:0] word);
     hy_blend_color_t color;

@@ -57,7 +57,6 @@ module hy_blend_sample
     chan_t           high;
     chan_t           low;
     logic  [RGB_W:0] sum;
-    logic            carry;
     if (wide && alpha) begin
       high = chan_t'(t[3:2]);
       low  = chan_t'(t[1:0]);
@@ -69,14 +68,7 @@ module hy_blend_sample
       low  = chan_t'(t[7:0]);
     end
     sum = {1'b0, low} + {1'b0, high};
-    if (wide && alpha) begin
-      carry = sum[2];
-    end else if (wide) begin
-      carry = sum[10];
-    end else begin
-      carry = sum[8];
-    end
-    return high + chan_t'(carry);
+    return high + chan_t'(width_bit(sum, wide, alpha));
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -92,13 +84,7 @@ module hy_blend_sample
     sum     = {1'b0, ps} + {1'b0, pd};
     sub     = {1'b0, ps} - {1'b0, pd};
     rev_sub = {1'b0, pd} - {1'b0, ps};
-    if (wide && alpha) begin
-      over = sum[2];
-    end else if (wide) begin
-      over = sum[10];
-    end else begin
-      over = sum[8];
-    end
+    over    = width_bit(sum, wide, alpha);
     case (eq)
       EQ_SUB:     return sub[RGB_W] ? '0 : sub[RGB_W-1:0];
       EQ_REV_SUB: return rev_sub[RGB_W] ? '0 : rev_sub[RGB_W-1:0];
