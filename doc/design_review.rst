@@ -75,12 +75,12 @@ The findings of the first review are listed in the following table.
      - High
      - In-order heap reservation at the queue input; a refused entry is held
        by the binner.
-     - review_dr7 (fails in the large build, known issue), exhaustion, make test-list-manager
+     - review_dr7, review_dr7_apex, exhaustion, make test-list-manager
    * - DR-8
      - A dropped link write leaves a backward link and the scheduler loops.
      - High
      - A link must point above the current chunk and not past the tail.
-     - review_dr8 (fails, known issue)
+     - review_dr8
    * - DR-9
      - A tile's end signalled at dispatch of its last triangle lets blocks
        resolve before their quads land.
@@ -93,7 +93,7 @@ The findings of the first review are listed in the following table.
      - High
      - A valid bit per word, strobes equal to the mask, a beat full only when
        every word is valid.
-     - make test-list-manager (two-line cache); review_dr10 (fails on header read ordering, known issue)
+     - make test-list-manager (two-line cache); review_dr10
    * - DR-11
      - Two tile buffers cannot hide a 16x16 tile's drain in the small build.
      - High
@@ -188,8 +188,8 @@ The resolve and writeback path was changed after the first measured rates
 (1.675 quads per clock in the large build and 0.837 in the small one, from
 ``make measure``), because a tile buffer stayed held about 260 and 190 clocks
 after its tile's end token. The change was reviewed in the same way, and the
-cases that held are listed in the following table. The four review tests are
-specified here and not yet written, so they stand in the known-issues list.
+cases that held are listed in the following table. Each has its review test
+in the review list of the top-level testbench.
 
 .. list-table::
    :header-rows: 1
@@ -212,7 +212,7 @@ specified here and not yet written, so they stand in the known-issues list.
        in both builds (an aligned 4x4-pixel square) into a writeback buffer
        of one resolved tile, banked to take 16 pixels per clock. The buffer
        is released when its reads are done, not when its writes are.
-     - review_dr22 (not yet written): the throughput workload with the hold
+     - review_dr22: the throughput workload with the hold
        time from end token to release (mean and maximum) printed per build;
        make measure (throughput)
    * - DR-23
@@ -224,7 +224,7 @@ specified here and not yet written, so they stand in the known-issues list.
      - A buffer is released only when every reader has finished: the resolve,
        and the depth-stencil store or the spill. An assertion checks that a
        released buffer is not read until a tile claims it again.
-     - review_dr23 (not yet written): a frame of many tiles that stores depth,
+     - review_dr23: a frame of many tiles that stores depth,
        under AXI write backpressure, with the depth-stencil surface compared
        with the model
    * - DR-24
@@ -236,7 +236,7 @@ specified here and not yet written, so they stand in the known-issues list.
      - The tile's first beat into the early test claims the buffer, quad or
        end token, so the tile is cleared or reloaded first. The design
        already claimed on the first beat.
-     - review_dr24 (not yet written): both cases at the top level, with the
+     - review_dr24: both cases at the top level, with the
        image compared with the model
    * - DR-25
      - If every color write is one 32-byte block row, 32 outstanding writes
@@ -251,6 +251,6 @@ specified here and not yet written, so they stand in the known-issues list.
        The end of a pass waits for the writeback buffer to be empty and for
        every write response, and an assertion checks that the unit reports
        idle only with the buffer empty.
-     - review_dr25 (not yet written): the throughput workload with a write
+     - review_dr25: the throughput workload with a write
        response latency of 200 clocks, reported beside the main figure, and
        a partial pass that ends while the write channel is stalled

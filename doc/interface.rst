@@ -337,9 +337,10 @@ beyond that of the failed access.
 A list whose header write fails while binning is lost for the rest of the
 pass in the same way, even when the older header left in memory still looks
 consistent. The next entry of its tile or group starts the list again, and a
-tile or group that receives no further entry in the pass is not listed. A header write that fails when the
-lists are written out at the end of binning leaves the older header in
-memory, and rendering follows it under the rules above.
+tile or group that receives no further entry in the pass is not listed. A
+header write that fails when the lists are written out at the end of
+binning leaves the older header in memory, and rendering follows it under
+the rules above.
 
 Color surface
 -------------

@@ -208,35 +208,45 @@ runs and reports without failing. Both lists are empty at present.
    check after 46 minutes and the flop mapping after 110, with about a third
    of a core on a shared machine, and was stopped in ABC mapping after
    127 minutes. `make synth-small` was not started, because only one
-   full build runs at a time. Only unit figures exist, several of them from
-   before the latest changes (syn/README.rst), and `make pnr` has not been
-   run.
-6. Area has been reduced in `hy_raster` only, from 197,355 to 130,977 cells
-   before placement (`make synth-unit`, syn/README.rst), and the slack of
-   the reduced unit has not been measured yet. `hy_blend` is about 352,000
-   cells and `hy_binner` 122,000 (the binner grew by about 9,800 cells with
-   the sample window). The small build keeps its color tile buffers in
-   flops and its depth-stencil buffers in 144 half-used 32-word regfiles.
+   full build runs at a time. A unit run of `hy_quad_order` spent over an
+   hour in ABC on its link table alone. Only unit figures exist, several of
+   them from before the latest changes (syn/README.rst), and `make pnr` has
+   not been run.
+6. Little area has been removed. The small build's depth-stencil buffers
+   now take 32 fakeregfile_64x64 instead of 144 half-used fakeregfile_32x46
+   (7,491 against 14,709 um2 of macro area), and the blend lane lost 49 % of
+   its flops and 7.1 % of its cell area (`make synth-unit`, syn/README.rst).
+   A rasterizer of 130,977 cells instead of 197,355 was measured and not
+   kept, because it missed timing by 126 ps before placement. `hy_blend` as
+   a whole (about 352,000 cells before) has no figure after the change, and
+   `hy_binner` (about 122,000) has not been reduced. The small build keeps
+   its color tile buffers in flops (98,304 bits), because sharing one RAM
+   between buffers lowered its rate.
 7. The list manager proofs are bounded and run on a reduced unit (two sets
    of one way, three entries to a list chunk, two tiles and two groups each
    way). With general inputs they run to 12 clocks. Link writes and flushes
    are reached (steps 14 and 18) only under the narrow inputs of the
    verification document: lane 0, one pass, a prompt memory, registers
-   without reset starting at zero, and one beat for the flush. Error responses, the listed map and fifteen-entry chunks
-   are not proven, and neither are the second shader lane, tile ends and
-   buffer turns of the ordering unit.
-10. The `counters` test compares quad counts exactly only in frames without
-    late-tested or coarse-rejected quads, and checks them against bounds
-    otherwise. The tiles-rendered and partial-render counters are modelled
-    for single-pass frames only.
-11. The largest random frames are at the maximum render target in one
+   without reset starting at zero, and one beat for the flush. Error
+   responses, the listed map and fifteen-entry chunks are not proven, and
+   neither are the second shader lane, tile ends and buffer turns of the
+   ordering unit.
+8. The time limits of the proofs (900 s) and of the top-level cases (900 s)
+   are wall-clock limits. On a heavily loaded machine the quad ordering
+   proof took 586 s and two coverage cases reached the limit, so a run on a
+   shared machine can fail where an idle one passes.
+9. The `counters` test compares quad counts exactly only in frames without
+   late-tested or coarse-rejected quads, and checks them against bounds
+   otherwise. The tiles-rendered and partial-render counters are modelled
+   for single-pass frames only.
+10. The largest random frames are at the maximum render target in one
     direction only (for example 8161x32). A full 8192x8192 frame takes over
     8 million clocks and is not run.
-12. Header refills read a whole bus beat, and a neighbouring header in that
+11. Header refills read a whole bus beat, and a neighbouring header in that
     beat can have a write outstanding. The specification allows this (only
     used bytes are protected), so the testbench exempts list-manager reads
     from its byte-overlap check. An assertion in the list manager checks
     that no word kept from such a read has a write outstanding.
-13. A list entry past the heap end (a stale entry after a dropped write) is
+12. A list entry past the heap end (a stale entry after a dropped write) is
     read as a failed record, and LIST_CHAIN is also set for a header whose
     fields are inconsistent.
