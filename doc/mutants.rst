@@ -213,7 +213,9 @@ The results below were produced by ``make NPROC=2 MUTANT_JOBS=1 mutants``
 in a working copy of the design with the side-read wait test and the miter
 row in place, which ended with 24 rows killed, 4 proved equivalent and 2
 waived. M10 and M17 were first run on their own by ``python3
-dv/mutants/run.py <row> --record``, as stated with each below. Rows that
+dv/mutants/run.py <row> --record``, as stated with each below. After that
+run, M18 left the table with its line, and M35, drawn in its place, was run
+on its own in the same way (killed in 176 s). Rows that
 have left the table and the rows drawn in their place are listed in the
 following table.
 
@@ -228,6 +230,8 @@ M12    left, the writeback buffer rewrite removed its line          ``hylia-tbr-
 M16    left, the writeback buffer rewrite removed its line          ``hylia-tbr-mutants-1``
 M33    drawn in place of M12 (datapath class)                       ``hylia-tbr-mutants-4``
 M34    drawn in place of M16 (datapath class)                       ``hylia-tbr-mutants-4``
+M18    left, the blend lane rewrite removed its line                ``hylia-tbr-mutants-1``
+M35    drawn in place of M18 (datapath class)                       ``hylia-tbr-mutants-5``
 =====  ===========================================================  =====================
 
 The result of every row is given in the following table. A case name is the
@@ -251,7 +255,6 @@ M13  binner             datapath  -                                    waived
 M14  tile scheduler     control   ``large single 1``                   killed      image or list check
 M15  blend              control   ``large single 1``                   killed      assertion
 M17  binner             datapath  ``miter``                            equivalent  PDR miter
-M18  blend              datapath  ``eqy``                              equivalent  eqy
 M19  tile scheduler     control   ``large degenerate 1``               killed      image or list check
 M20  control            control   ``eqy``                              equivalent  eqy
 M22  list manager       control   ``make test-list-manager``           killed      unit testbench check
@@ -266,9 +269,10 @@ M31  tile scheduler     control   ``large single 1``                   killed   
 M32  binner             datapath  ``large directed_box_gaps 1``        killed      image or list check
 M33  setup              datapath  ``large single 1``                   killed      image or list check
 M34  raster             datapath  ``large single 1``                   killed      image or list check
+M35  setup              datapath  ``large single 1``                   killed      image or list check
 ===  =================  ========  ===================================  ==========  ====================
 
-Of the 30 rows, 24 are killed, 4 are proved equivalent and 2 are waived.
+Of the 30 rows, 25 are killed, 3 are proved equivalent and 2 are waived.
 
 M10 inverts the reset test of the blender's side-read fairness counter, so
 the counter stays at zero and never forces a waiting resolve read past the

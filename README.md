@@ -164,8 +164,8 @@ following table.
 | Large | 96.3 %  | 96.4 %   | 90 %      | 357 of 357       |
 | Small | 96.4 %  | 96.7 %   | 90 %      | 355 of 355       |
 
-Of the 30 planted faults of `make mutants`, 24 are killed by their cases, 4
-are proved equivalent (3 by eqy and 1 by a miter proved with SymbiYosys) and
+Of the 30 planted faults of `make mutants`, 25 are killed by their cases, 3
+are proved equivalent (2 by eqy and 1 by a miter proved with SymbiYosys) and
 2 are waived with a reason (doc/mutants.rst).
 
 ## Known issues
