@@ -18,7 +18,7 @@ COV_VFLAGS := $(TB_VFLAGS) --coverage-line --coverage-user
 define COV_BUILD
 $(BUILD)/cov_$(1)/Vhy_tbr_top: $(COV_SRCS) $(TB_HDRS) $(TB_RTL) $(COV_SV) rtl/hy_$(1).f
 	@mkdir -p $$(@D)/obj
-	$(VERILATOR) $(COV_VFLAGS) -f rtl/hy_$(1).f $(COV_SV) \
+	$(VERILATOR) $(COV_VFLAGS) $(TB_DIR)/tb_public.vlt -f rtl/hy_$(1).f $(COV_SV) \
 	  -CFLAGS "$(TB_CXXFLAGS) $(if $(filter small,$(1)),-DHY_TB_SMALL)" \
 	  --Mdir $(BUILD)/cov_$(1)/obj -o $$(abspath $$@) $(abspath $(COV_SRCS))
 endef
