@@ -215,7 +215,8 @@ row in place, which ended with 24 rows killed, 4 proved equivalent and 2
 waived. M10 and M17 were first run on their own by ``python3
 dv/mutants/run.py <row> --record``, as stated with each below. After that
 run, M18 left the table with its line, and M35, drawn in its place, was run
-on its own in the same way (killed in 176 s). Rows that
+on its own in the same way (killed in 176 s). ``.ci/run`` on a clean clone
+of the final code then ran every row and gave the same result for each. Rows that
 have left the table and the rows drawn in their place are listed in the
 following table.
 

@@ -79,8 +79,11 @@ yices and boolector, eqy, Verible, ccache, g++ and GNU make. rumur runs the
 protocol models, and the OpenROAD flow runs synthesis.
 
 ```
-make lint test elab coverage formal mutants
+make -j$(nproc) -k ci
 ```
+
+The same stages run one after another with
+`make lint test elab coverage formal mutants`.
 
 | Target       | What it runs                                                          |
 |--------------|-----------------------------------------------------------------------|
@@ -96,10 +99,9 @@ make lint test elab coverage formal mutants
 File lists are `rtl/hy_large.f` and `rtl/hy_small.f`. `.ci/run` runs the
 same stages on a clean clone as one parallel make (`make -j -k ci`), in which
 builds, cases, proofs and mutant rows share the job count and the longest
-cases start first. Run one stage after another on this 8-core machine, the
-stages took about 39 minutes: 19 for lint, test and elab, and 20 for
-coverage, formal and mutants, measured in two parts. The parallel run has not
-been timed on an idle machine.
+cases start first. On this 8-core machine, otherwise idle, with an empty
+HOME, it passed in 20 minutes 55 seconds of wall time (152 minutes of
+processor time).
 
 ## Measured results
 
@@ -161,8 +163,8 @@ following table.
 
 | Build | Lines   | Branches | Threshold | Cover points hit |
 |-------|---------|----------|-----------|------------------|
-| Large | 96.3 %  | 96.4 %   | 90 %      | 357 of 357       |
-| Small | 96.4 %  | 96.7 %   | 90 %      | 355 of 355       |
+| Large | 96.2 %  | 96.3 %   | 90 %      | 359 of 359       |
+| Small | 96.3 %  | 96.6 %   | 90 %      | 358 of 358       |
 
 Of the 30 planted faults of `make mutants`, 25 are killed by their cases, 3
 are proved equivalent (2 by eqy and 1 by a miter proved with SymbiYosys) and
