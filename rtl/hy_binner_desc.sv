@@ -25,26 +25,25 @@ module hy_binner_desc
     input hy_bin_diff_t  [      2:0] i_dx,
     input hy_bin_diff_t  [      2:0] i_dy,
     input hy_bin_value_t [      2:0] i_base,
-    input hy_bin_value_t [      2:0] i_dy48,
-    input hy_bin_value_t [      2:0] i_dx48,
-    input hy_bin_value_t [      2:0] i_dykx,
-    input hy_bin_value_t [      2:0] i_dxky,
+    input logic          [      7:0] i_kx,
+    input logic          [      7:0] i_ky,
     input logic          [      2:0] i_bias,
 
     // Stage 7
     input logic [3:0] i_pass,
 
-    // Stage 10
+    // Stage 9
     input  logic         i_valid,
     output hy_bin_desc_t o_desc
 );
 
-  localparam int TILE_SH = 8 + TILE_LOG2;
-  localparam int GROUP_SH = 10 + TILE_LOG2;
+  localparam int CLIP_W = DIFF_W + 9;
 
   typedef hy_bin_value_t edge_t;
+  typedef hy_bin_step_t step_t;
   typedef logic [POS_W-1:0] pos_t;
   typedef hy_bin_diff_t diff_t;
+  typedef logic signed [CLIP_W-1:0] clip_t;
 
   // ==========================================================================
   // Stage 7: steps and corner offsets
@@ -64,10 +63,8 @@ module hy_binner_desc
   diff_t      [2:0] sdx7_r;
   diff_t      [2:0] sdy7_r;
   edge_t      [2:0] sbase7_r;
-  edge_t      [2:0] sdy48_7_r;
-  edge_t      [2:0] sdx48_7_r;
-  edge_t      [2:0] sdykx7_r;
-  edge_t      [2:0] sdxky7_r;
+  logic       [7:0] kx7_r;
+  logic       [7:0] ky7_r;
   logic       [2:0] bias7_r;
 
   always_ff @(posedge i_clk) begin
@@ -86,20 +83,18 @@ module hy_binner_desc
       sdx7_r    <= i_dx;
       sdy7_r    <= i_dy;
       sbase7_r  <= i_base;
-      sdy48_7_r <= i_dy48;
-      sdx48_7_r <= i_dx48;
-      sdykx7_r  <= i_dykx;
-      sdxky7_r  <= i_dxky;
+      kx7_r     <= i_kx;
+      ky7_r     <= i_ky;
       bias7_r   <= i_bias;
     end
   end
 
-  edge_t [2:0] colstep7;
-  edge_t [2:0] rowstep7;
+  step_t [2:0] colstep7;
+  step_t [2:0] rowstep7;
   edge_t [2:0] coff7;
   edge_t [2:0] roff7;
-  edge_t [2:0] cdx7;
-  edge_t [2:0] cdy7;
+  clip_t [2:0] cdx7;
+  clip_t [2:0] cdy7;
 
   logic  [3:0] window_mask7;
 
@@ -116,19 +111,24 @@ module hy_binner_desc
   end
 
   // The corner taken is X1 when the edge runs upward and Y1 when it runs
-  // right. Offsets are measured from the column or row origin.
+  // right. Offsets are measured from the column or row origin, 48 units
+  // inside it, and the clipped offsets move by kx or ky pixels.
   always_comb begin
-    edge_t ndy;
-    edge_t dxw;
+    edge_t dy;
+    edge_t dx;
+    clip_t dykx;
+    clip_t dxky;
     for (int e = 0; e < 3; e++) begin
-      ndy         = -EDGE_W'(sdy7_r[e]);
-      dxw         = EDGE_W'(sdx7_r[e]);
-      colstep7[e] = group7_r ? (ndy <<< GROUP_SH) : (ndy <<< TILE_SH);
-      rowstep7[e] = group7_r ? (dxw <<< GROUP_SH) : (dxw <<< TILE_SH);
-      coff7[e]    = sdy7_r[e] < 0 ? colstep7[e] + sdy48_7_r[e] : -sdy48_7_r[e];
-      roff7[e]    = sdx7_r[e] > 0 ? rowstep7[e] - sdx48_7_r[e] : sdx48_7_r[e];
-      cdx7[e]     = sdy7_r[e] < 0 ? (sdykx7_r[e] <<< 8) : '0;
-      cdy7[e]     = sdx7_r[e] > 0 ? -(sdxky7_r[e] <<< 8) : '0;
+      dy          = EDGE_W'(sdy7_r[e]);
+      dx          = EDGE_W'(sdx7_r[e]);
+      dykx        = sdy7_r[e] * $signed({1'b0, kx7_r});
+      dxky        = sdx7_r[e] * $signed({1'b0, ky7_r});
+      colstep7[e] = group7_r ? -(EDGE_STEP_W'(sdy7_r[e]) <<< 2) : -EDGE_STEP_W'(sdy7_r[e]);
+      rowstep7[e] = group7_r ? (EDGE_STEP_W'(sdx7_r[e]) <<< 2) : EDGE_STEP_W'(sdx7_r[e]);
+      coff7[e]    = sdy7_r[e] < 0 ? hy_bin_step_value(colstep7[e]) + dy * 48 : dy * -48;
+      roff7[e]    = sdx7_r[e] > 0 ? hy_bin_step_value(rowstep7[e]) - dx * 48 : dx * 48;
+      cdx7[e]     = sdy7_r[e] < 0 ? dykx : '0;
+      cdy7[e]     = sdx7_r[e] > 0 ? -dxky : '0;
     end
   end
 
@@ -147,12 +147,12 @@ module hy_binner_desc
   pos_t             rlast_8_r;
   logic       [2:0] cofs8_r;
   logic       [2:0] rofs8_r;
-  edge_t      [2:0] colstep8_r;
-  edge_t      [2:0] rowstep8_r;
+  step_t      [2:0] colstep8_r;
+  step_t      [2:0] rowstep8_r;
   edge_t      [2:0] coff8_r;
   edge_t      [2:0] roff8_r;
-  edge_t      [2:0] cdx8_r;
-  edge_t      [2:0] cdy8_r;
+  clip_t      [2:0] cdx8_r;
+  clip_t      [2:0] cdy8_r;
   edge_t      [2:0] sbase8_r;
   logic       [2:0] bias8_r;
 
@@ -183,13 +183,13 @@ module hy_binner_desc
   edge_t [2:0] coffc8;
   edge_t [2:0] roffc8;
   edge_t [2:0] sbb8;
-  edge_t [2:0] colstep3_8;
-  edge_t [2:0] rowstep3_8;
+  step_t [2:0] colstep3_8;
+  step_t [2:0] rowstep3_8;
 
   always_comb begin
     for (int e = 0; e < 3; e++) begin
-      coffc8[e]     = coff8_r[e] + cdx8_r[e];
-      roffc8[e]     = roff8_r[e] + cdy8_r[e];
+      coffc8[e]     = coff8_r[e] + (EDGE_W'(cdx8_r[e]) <<< 8);
+      roffc8[e]     = roff8_r[e] + (EDGE_W'(cdy8_r[e]) <<< 8);
       sbb8[e]       = sbase8_r[e] - EDGE_W'(bias8_r[e]);
       colstep3_8[e] = colstep8_r[e] + (colstep8_r[e] <<< 1);
       rowstep3_8[e] = rowstep8_r[e] + (rowstep8_r[e] <<< 1);
@@ -197,7 +197,7 @@ module hy_binner_desc
   end
 
   // ==========================================================================
-  // Stage 9: start values
+  // Stage 9: start values and descriptor
   // ==========================================================================
 
   hy_record_t       rec9_r;
@@ -211,10 +211,10 @@ module hy_binner_desc
   pos_t             rlast_9_r;
   logic       [2:0] cofs9_r;
   logic       [2:0] rofs9_r;
-  edge_t      [2:0] colstep9_r;
-  edge_t      [2:0] rowstep9_r;
-  edge_t      [2:0] colstep3_9_r;
-  edge_t      [2:0] rowstep3_9_r;
+  step_t      [2:0] colstep9_r;
+  step_t      [2:0] rowstep9_r;
+  step_t      [2:0] colstep3_9_r;
+  step_t      [2:0] rowstep3_9_r;
   edge_t      [2:0] coff9_r;
   edge_t      [2:0] coffc9_r;
   edge_t      [2:0] roff9_r;
@@ -246,51 +246,39 @@ module hy_binner_desc
     end
   end
 
-  function automatic edge_t step_times(edge_t step, edge_t step3, logic [2:0] n);
+  function automatic edge_t step_times(step_t step, step_t step3, logic [2:0] n);
     case (n)
       3'd0:    return '0;
-      3'd1:    return step;
-      3'd2:    return step <<< 1;
-      3'd3:    return step3;
-      default: return step <<< 2;
+      3'd1:    return hy_bin_step_value(step);
+      3'd2:    return hy_bin_step_value(step) <<< 1;
+      3'd3:    return hy_bin_step_value(step3);
+      default: return hy_bin_step_value(step) <<< 2;
     endcase
   endfunction
 
-  hy_bin_desc_t desc9;
-
+  // The walker registers the descriptor when it takes it
   always_comb begin
-    desc9.rec         = rec9_r;
-    desc9.group       = group9_r;
-    desc9.c0          = lc0_9_r;
-    desc9.c1          = lc1_9_r;
-    desc9.r0          = lr0_9_r;
-    desc9.r1          = lr1_9_r;
-    desc9.clast       = clast_9_r;
-    desc9.rlast       = rlast_9_r;
-    desc9.window_mask = window_mask9_r;
+    o_desc.rec         = rec9_r;
+    o_desc.group       = group9_r;
+    o_desc.c0          = lc0_9_r;
+    o_desc.c1          = lc1_9_r;
+    o_desc.r0          = lr0_9_r;
+    o_desc.r1          = lr1_9_r;
+    o_desc.clast       = clast_9_r;
+    o_desc.rlast       = rlast_9_r;
+    o_desc.window_mask = window_mask9_r;
     for (int e = 0; e < 3; e++) begin
-      desc9.edges[e].colstep  = colstep9_r[e];
-      desc9.edges[e].colstep3 = colstep3_9_r[e];
-      desc9.edges[e].rowstep  = rowstep9_r[e];
-      desc9.edges[e].coff     = coff9_r[e];
-      desc9.edges[e].coffc    = coffc9_r[e];
-      desc9.edges[e].ybase    = sbb9_r[e] + roff9_r[e];
-      desc9.edges[e].ybasec   = sbb9_r[e] + roffc9_r[e];
-      desc9.edges[e].colacc0  = step_times(colstep9_r[e], colstep3_9_r[e], cofs9_r);
-      desc9.edges[e].rowacc0  = step_times(rowstep9_r[e], rowstep3_9_r[e], rofs9_r);
+      o_desc.edges[e].colstep  = colstep9_r[e];
+      o_desc.edges[e].colstep3 = colstep3_9_r[e];
+      o_desc.edges[e].rowstep  = rowstep9_r[e];
+      o_desc.edges[e].coff     = coff9_r[e];
+      o_desc.edges[e].coffc    = coffc9_r[e];
+      o_desc.edges[e].ybase    = sbb9_r[e] + roff9_r[e];
+      o_desc.edges[e].ybasec   = sbb9_r[e] + roffc9_r[e];
+      o_desc.edges[e].colacc0  = step_times(colstep9_r[e], colstep3_9_r[e], cofs9_r);
+      o_desc.edges[e].rowacc0  = step_times(rowstep9_r[e], rowstep3_9_r[e], rofs9_r);
     end
   end
-
-  // ==========================================================================
-  // Stage 10: descriptor
-  // ==========================================================================
-
-  always_ff @(posedge i_clk) begin
-    if (i_en) begin
-      o_desc <= desc9;
-    end
-  end
-
 
 `ifndef SYNTHESIS
   property p_group_no_window;
@@ -314,4 +302,5 @@ module hy_binner_desc
   endproperty
   assert property (p_step3);
 `endif
+
 endmodule

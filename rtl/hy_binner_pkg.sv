@@ -14,10 +14,18 @@ package hy_binner_pkg;
   localparam int DIFF_W = 22;
   localparam int POS_W = 10;
   localparam int PIX_W = CRD_W - 8;
+  localparam int EDGE_STEP_W = DIFF_W + 4;
+  localparam int TILE_SH = 8 + TILE_LOG2;
 
   typedef logic [CRD_W-1:0] hy_bin_crd_t;
   typedef logic signed [DIFF_W-1:0] hy_bin_diff_t;
   typedef logic signed [EDGE_W-1:0] hy_bin_value_t;
+  typedef logic signed [EDGE_STEP_W-1:0] hy_bin_step_t;
+
+  // Steps are carried in tile units, four times the tile step at group level
+  function automatic hy_bin_value_t hy_bin_step_value(hy_bin_step_t step);
+    return EDGE_W'(step) <<< TILE_SH;
+  endfunction
 
   // ==========================================================================
   // Walk descriptor, one per surviving triangle
@@ -26,9 +34,9 @@ package hy_binner_pkg;
   // Edge terms of the corner test, relative to the group-aligned origin of
   // the bounding box. The c variants apply to the clipped last column or row.
   typedef struct packed {
-    logic signed [EDGE_W-1:0] colstep;
-    logic signed [EDGE_W-1:0] colstep3;
-    logic signed [EDGE_W-1:0] rowstep;
+    hy_bin_step_t             colstep;
+    hy_bin_step_t             colstep3;
+    hy_bin_step_t             rowstep;
     logic signed [EDGE_W-1:0] coff;
     logic signed [EDGE_W-1:0] coffc;
     logic signed [EDGE_W-1:0] ybase;

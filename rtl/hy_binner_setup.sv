@@ -28,9 +28,8 @@ module hy_binner_setup
 );
 
   localparam int TL = TILE_LOG2;
-  localparam int TILE_SH = 8 + TL;
   localparam int GROUP_SH = 10 + TL;
-  localparam int STAGES = 10;
+  localparam int STAGES = 9;
   localparam int WIDE_W = 24;
 
   typedef hy_bin_diff_t diff_t;
@@ -148,19 +147,33 @@ module hy_binner_setup
     end
   end
 
-  pos_t        c0_2;
-  pos_t        c1_2;
-  pos_t        r0_2;
-  pos_t        r1_2;
-  logic        group2;
-  crd_t        ox2;
-  crd_t        oy2;
-  crd_t  [1:0] rx2;
-  crd_t  [1:0] ry2;
-  wide_t [3:0] xlo2;
-  wide_t [3:0] xhi2;
-  wide_t [3:0] ylo2;
-  wide_t [3:0] yhi2;
+  pos_t       c0_2;
+  pos_t       c1_2;
+  pos_t       r0_2;
+  pos_t       r1_2;
+  logic       group2;
+  crd_t       ox2;
+  crd_t       oy2;
+  crd_t [1:0] rx2;
+  crd_t [1:0] ry2;
+  logic [3:0] sample_x2;
+  logic [3:0] sample_y2;
+
+  // Sample box of one sample offset on one axis holds a sample column or
+  // row inside the render target. The ceiling is folded into the lower bound.
+  function automatic logic sample_span(crd_t lo, crd_t hi, logic [3:0] offset,
+                                       logic [RT_DIM_W-1:0] dim);
+    wide_t        first;
+    wide_t        last;
+    logic  [13:0] first_px;
+    logic  [13:0] last_px;
+
+    first    = $signed(WIDE_W'(lo)) - $signed(WIDE_W'(16 * offset)) + WIDE_W'(255);
+    last     = $signed(WIDE_W'(hi)) - $signed(WIDE_W'(16 * offset));
+    first_px = (first < WIDE_W'(256)) ? 14'd0 : 14'(first >>> 8);
+    last_px  = 14'(last >>> 8);
+    return !last[WIDE_W-1] && (first_px <= last_px) && (first_px < 14'(dim));
+  endfunction
 
   always_comb begin
     pos_t c1_raw;
@@ -190,12 +203,9 @@ module hy_binner_setup
       ry2[k] = ys2_r[k] - oy2;
     end
 
-    // Sample box, with the ceiling folded into the lower bound
     for (int k = 0; k < SAMPLES; k++) begin
-      xlo2[k] = $signed(WIDE_W'(bx0_2_r)) - $signed(WIDE_W'(16 * SAMPLE_X[k])) + WIDE_W'(255);
-      xhi2[k] = $signed(WIDE_W'(bx1_2_r)) - $signed(WIDE_W'(16 * SAMPLE_X[k]));
-      ylo2[k] = $signed(WIDE_W'(by0_2_r)) - $signed(WIDE_W'(16 * SAMPLE_Y[k])) + WIDE_W'(255);
-      yhi2[k] = $signed(WIDE_W'(by1_2_r)) - $signed(WIDE_W'(16 * SAMPLE_Y[k]));
+      sample_x2[k] = sample_span(bx0_2_r, bx1_2_r, SAMPLE_X[k], i_desc.width);
+      sample_y2[k] = sample_span(by0_2_r, by1_2_r, SAMPLE_Y[k], i_desc.height);
     end
   end
 
@@ -219,10 +229,8 @@ module hy_binner_setup
   pos_t             r0_3_r;
   pos_t             r1_3_r;
   logic             group3_r;
-  wide_t      [3:0] xlo3_r;
-  wide_t      [3:0] xhi3_r;
-  wide_t      [3:0] ylo3_r;
-  wide_t      [3:0] yhi3_r;
+  logic       [3:0] sample_x3_r;
+  logic       [3:0] sample_y3_r;
 
   always_ff @(posedge i_clk) begin
     if (advance) begin
@@ -242,10 +250,8 @@ module hy_binner_setup
       r0_3_r       <= r0_2;
       r1_3_r       <= r1_2;
       group3_r     <= group2;
-      xlo3_r       <= xlo2;
-      xhi3_r       <= xhi2;
-      ylo3_r       <= ylo2;
-      yhi3_r       <= yhi2;
+      sample_x3_r  <= sample_x2;
+      sample_y3_r  <= sample_y2;
     end
   end
 
@@ -277,13 +283,6 @@ module hy_binner_setup
   endfunction
 
   always_comb begin
-    logic [13:0] px_lo;
-    logic [13:0] py_lo;
-    logic [13:0] px_hi;
-    logic [13:0] py_hi;
-    logic        x_ok;
-    logic        y_ok;
-
     lc0_3 = group3_r ? (c0_3_r >> 2) : c0_3_r;
     lc1_3 = group3_r ? (c1_3_r >> 2) : c1_3_r;
     lr0_3 = group3_r ? (r0_3_r >> 2) : r0_3_r;
@@ -310,16 +309,7 @@ module hy_binner_setup
          || ((lr0_3 + 1'b1 == lr1_3) && !first_row_ok3 && !last_row_ok3);
 
     // Sample box holds a sample when some sample has a column and a row
-    sbox_ok3 = 1'b0;
-    for (int k = 0; k < SAMPLES; k++) begin
-      px_lo = (xlo3_r[k] < WIDE_W'(256)) ? 14'd0 : 14'(xlo3_r[k] >>> 8);
-      py_lo = (ylo3_r[k] < WIDE_W'(256)) ? 14'd0 : 14'(ylo3_r[k] >>> 8);
-      px_hi = 14'(xhi3_r[k] >>> 8);
-      py_hi = 14'(yhi3_r[k] >>> 8);
-      x_ok = !xhi3_r[k][WIDE_W-1] && (px_lo <= px_hi) && (px_lo < 14'(i_desc.width));
-      y_ok = !yhi3_r[k][WIDE_W-1] && (py_lo <= py_hi) && (py_lo < 14'(i_desc.height));
-      sbox_ok3 = sbox_ok3 || (x_ok && y_ok);
-    end
+    sbox_ok3 = |(sample_x3_r & sample_y3_r);
   end
 
   // --------------------------------------------------------------------------
@@ -378,7 +368,7 @@ module hy_binner_setup
   end
 
   // ==========================================================================
-  // Stage 4: constant products
+  // Stage 4: candidate ranges
   // ==========================================================================
 
   hy_record_t       rec4_r;
@@ -425,20 +415,6 @@ module hy_binner_setup
     end
   end
 
-  edge_t [2:0] dy48_4;
-  edge_t [2:0] dx48_4;
-  edge_t [2:0] dykx4;
-  edge_t [2:0] dxky4;
-
-  always_comb begin
-    for (int e = 0; e < 3; e++) begin
-      dy48_4[e] = EDGE_W'(dy4_r[e]) * EDGE_W'(48);
-      dx48_4[e] = EDGE_W'(dx4_r[e]) * EDGE_W'(48);
-      dykx4[e]  = EDGE_W'(dy4_r[e]) * $signed({1'b0, kx4_r});
-      dxky4[e]  = EDGE_W'(dx4_r[e]) * $signed({1'b0, ky4_r});
-    end
-  end
-
   // ==========================================================================
   // Stage 5: products complete, edge and area differences
   // ==========================================================================
@@ -460,10 +436,8 @@ module hy_binner_setup
   logic             none5_r;
   logic       [1:0] shift5_r;
   logic             sbox_ok5_r;
-  edge_t      [2:0] dy48_5_r;
-  edge_t      [2:0] dx48_5_r;
-  edge_t      [2:0] dykx5_r;
-  edge_t      [2:0] dxky5_r;
+  logic       [7:0] kx5_r;
+  logic       [7:0] ky5_r;
 
   always_ff @(posedge i_clk) begin
     if (advance) begin
@@ -484,10 +458,8 @@ module hy_binner_setup
       shift5_r     <= shift4_r;
       rofs5_r      <= rofs4_r;
       sbox_ok5_r   <= sbox_ok4_r;
-      dy48_5_r     <= dy48_4;
-      dx48_5_r     <= dx48_4;
-      dykx5_r      <= dykx4;
-      dxky5_r      <= dxky4;
+      kx5_r        <= kx4_r;
+      ky5_r        <= ky4_r;
     end
   end
 
@@ -522,10 +494,8 @@ module hy_binner_setup
   logic             none6_r;
   logic       [1:0] shift6_r;
   logic             sbox_ok6_r;
-  edge_t      [2:0] dy48_6_r;
-  edge_t      [2:0] dx48_6_r;
-  edge_t      [2:0] dykx6_r;
-  edge_t      [2:0] dxky6_r;
+  logic       [7:0] kx6_r;
+  logic       [7:0] ky6_r;
   edge_t            area6_r;
   edge_t      [1:0] base6_r;
 
@@ -548,10 +518,8 @@ module hy_binner_setup
       shift6_r     <= shift5_r;
       rofs6_r      <= rofs5_r;
       sbox_ok6_r   <= sbox_ok5_r;
-      dy48_6_r     <= dy48_5_r;
-      dx48_6_r     <= dx48_5_r;
-      dykx6_r      <= dykx5_r;
-      dxky6_r      <= dxky5_r;
+      kx6_r        <= kx5_r;
+      ky6_r        <= ky5_r;
       area6_r      <= area5;
       base6_r      <= base5;
     end
@@ -561,10 +529,6 @@ module hy_binner_setup
   diff_t [2:0] sdx6;
   diff_t [2:0] sdy6;
   edge_t [2:0] sbase6;
-  edge_t [2:0] sdy48_6;
-  edge_t [2:0] sdx48_6;
-  edge_t [2:0] sdykx6;
-  edge_t [2:0] sdxky6;
   logic  [2:0] bias6;
 
   always_comb begin
@@ -580,13 +544,9 @@ module hy_binner_setup
 
     // Swapping v1 and v2 reverses every edge, which negates its function
     for (int e = 0; e < 3; e++) begin
-      sdx6[e]    = swap6 ? -dx6_r[e] : dx6_r[e];
-      sdy6[e]    = swap6 ? -dy6_r[e] : dy6_r[e];
-      sdy48_6[e] = swap6 ? -dy48_6_r[e] : dy48_6_r[e];
-      sdx48_6[e] = swap6 ? -dx48_6_r[e] : dx48_6_r[e];
-      sdykx6[e]  = swap6 ? -dykx6_r[e] : dykx6_r[e];
-      sdxky6[e]  = swap6 ? -dxky6_r[e] : dxky6_r[e];
-      bias6[e]   = !((sdy6[e] == '0 && sdx6[e] > 0) || sdy6[e] < 0);
+      sdx6[e]  = swap6 ? -dx6_r[e] : dx6_r[e];
+      sdy6[e]  = swap6 ? -dy6_r[e] : dy6_r[e];
+      bias6[e] = !((sdy6[e] == '0 && sdx6[e] > 0) || sdy6[e] < 0);
     end
 
     for (int e = 0; e < 2; e++) begin
@@ -625,7 +585,7 @@ module hy_binner_setup
   );
 
   // ==========================================================================
-  // Stages 7 to 10: steps and descriptor
+  // Stages 7 to 9: steps and descriptor
   // ==========================================================================
 
   hy_binner_desc u_desc (
@@ -646,10 +606,8 @@ module hy_binner_setup
       .i_dx   (sdx6),
       .i_dy   (sdy6),
       .i_base (sbase6),
-      .i_dy48 (sdy48_6),
-      .i_dx48 (sdx48_6),
-      .i_dykx (sdykx6),
-      .i_dxky (sdxky6),
+      .i_kx   (kx6_r),
+      .i_ky   (ky6_r),
       .i_bias (bias6),
       .i_pass (window_pass7),
       .i_valid(o_valid),

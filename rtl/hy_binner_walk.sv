@@ -86,19 +86,19 @@ module hy_binner_walk
       if (!wide_r) begin
         row_r <= row_r + POS_W'(2);
         for (int e = 0; e < 3; e++) begin
-          rowacc_r[e] <= rowacc_r[e] + (desc_r.edges[e].rowstep <<< 1);
+          rowacc_r[e] <= rowacc_r[e] + (hy_bin_step_value(desc_r.edges[e].rowstep) <<< 1);
         end
       end else if (wrap_row) begin
         col_r <= desc_r.c0;
         row_r <= row_r + 1'b1;
         for (int e = 0; e < 3; e++) begin
           colacc_r[e] <= desc_r.edges[e].colacc0;
-          rowacc_r[e] <= rowacc_r[e] + desc_r.edges[e].rowstep;
+          rowacc_r[e] <= rowacc_r[e] + hy_bin_step_value(desc_r.edges[e].rowstep);
         end
       end else begin
         col_r <= col_r + POS_W'(4);
         for (int e = 0; e < 3; e++) begin
-          colacc_r[e] <= colacc_r[e] + (desc_r.edges[e].colstep <<< 2);
+          colacc_r[e] <= colacc_r[e] + (hy_bin_step_value(desc_r.edges[e].colstep) <<< 2);
         end
       end
     end
@@ -114,12 +114,12 @@ module hy_binner_walk
   edge_t [2:0][3:0] xterm0;
   edge_t [2:0][1:0] yterm0;
 
-  function automatic edge_t col_offset(edge_t step, edge_t step3, int i);
+  function automatic edge_t col_offset(hy_bin_step_t step, hy_bin_step_t step3, int i);
     case (i)
       0:       return '0;
-      1:       return step;
-      2:       return step <<< 1;
-      default: return step3;
+      1:       return hy_bin_step_value(step);
+      2:       return hy_bin_step_value(step) <<< 1;
+      default: return hy_bin_step_value(step3);
     endcase
   endfunction
 
@@ -143,8 +143,8 @@ module hy_binner_walk
       end
       for (int j = 0; j < 2; j++) begin
         clip = (row_r + POS_W'(j) == desc_r.rlast);
-        yterm0[e][j] = rowacc_r[e] + (j == 1 ? desc_r.edges[e].rowstep : '0)
-                     + (clip ? desc_r.edges[e].ybasec : desc_r.edges[e].ybase);
+        yterm0[e][j] = rowacc_r[e] + (j == 1 ? hy_bin_step_value(desc_r.edges[e].rowstep) : '0) +
+            (clip ? desc_r.edges[e].ybasec : desc_r.edges[e].ybase);
       end
     end
   end
