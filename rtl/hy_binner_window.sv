@@ -31,20 +31,17 @@ module hy_binner_window
 );
 
   localparam int TL = TILE_LOG2;
-  localparam int TILE_SH = 8 + TL;
   localparam int SPAN_W = CRD_W - TILE_SH;
 
   // A box that meets at most two tile columns and rows is under 2*256*T
   // wide and high, which bounds every width below.
   localparam int NDIFF_W = TILE_SH + 2;
   localparam int REL_W = TILE_SH + 2;
-  localparam int OFS_W = NDIFF_W + 9;
   localparam int STEP_W = NDIFF_W + 3;
   localparam int WIN_W = 2 * TILE_SH + 5;
 
   typedef logic signed [NDIFF_W-1:0] ndiff_t;
   typedef logic signed [REL_W-1:0] rel_t;
-  typedef logic signed [OFS_W-1:0] ofs_t;
   typedef logic signed [STEP_W-1:0] step_t;
   typedef logic signed [WIN_W-1:0] win_t;
   typedef logic [PIX_W-1:0] pix_t;
@@ -114,7 +111,7 @@ module hy_binner_window
   end
 
   // ==========================================================================
-  // Stage 3: origin products start, sample offsets with bias
+  // Stage 3: origin products start, edge bias
   // ==========================================================================
 
   logic   [3:0]      decided3_r;
@@ -173,21 +170,13 @@ module hy_binner_window
     );
   end
 
-  ofs_t [2:0][SAMPLES-1:0] sofs3;
+  // Bias of the edge in stream order. After a swap the reversed edge has
+  // the opposite bias, which the sign test below relies on.
+  logic [2:0] bias3;
 
   always_comb begin
-    ofs_t xofs;
-    ofs_t yofs;
-    logic bias;
     for (int e = 0; e < 3; e++) begin
-      // Bias of the edge in stream order. After a swap the reversed edge has
-      // the opposite bias, which the sign test below relies on.
-      bias = !((dy3_r[e] == '0 && dx3_r[e] > 0) || dy3_r[e] < 0);
-      for (int k = 0; k < SAMPLES; k++) begin
-        xofs = OFS_W'(dy3_r[e]) * $signed({1'b0, 9'(16 * SAMPLE_X[k])});
-        yofs = OFS_W'(dx3_r[e]) * $signed({1'b0, 9'(16 * SAMPLE_Y[k])});
-        sofs3[e][k] = yofs - xofs - OFS_W'(bias);
-      end
+      bias3[e] = !((dy3_r[e] == '0 && dx3_r[e] > 0) || dy3_r[e] < 0);
     end
   end
 
@@ -195,12 +184,12 @@ module hy_binner_window
   // Stage 4: pixel steps
   // ==========================================================================
 
-  logic   [3:0]              decided4_r;
-  logic   [1:0][        3:0] colmask4_r;
-  logic   [1:0][        3:0] rowmask4_r;
-  ndiff_t [2:0]              dx4_r;
-  ndiff_t [2:0]              dy4_r;
-  ofs_t   [2:0][SAMPLES-1:0] sofs4_r;
+  logic   [3:0]      decided4_r;
+  logic   [1:0][3:0] colmask4_r;
+  logic   [1:0][3:0] rowmask4_r;
+  ndiff_t [2:0]      dx4_r;
+  ndiff_t [2:0]      dy4_r;
+  logic   [2:0]      bias4_r;
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
@@ -209,7 +198,7 @@ module hy_binner_window
       rowmask4_r <= rowmask3_r;
       dx4_r      <= dx3_r;
       dy4_r      <= dy3_r;
-      sofs4_r    <= sofs3;
+      bias4_r    <= bias3;
     end
   end
 
@@ -227,19 +216,23 @@ module hy_binner_window
   // Stage 5: sample values at the window origin
   // ==========================================================================
 
-  logic  [3:0]              decided5_r;
-  logic  [1:0][        3:0] colmask5_r;
-  logic  [1:0][        3:0] rowmask5_r;
-  ofs_t  [2:0][SAMPLES-1:0] sofs5_r;
-  step_t [2:0][        3:0] xstep5_r;
-  step_t [2:0][        3:0] ystep5_r;
+  logic   [3:0]      decided5_r;
+  logic   [1:0][3:0] colmask5_r;
+  logic   [1:0][3:0] rowmask5_r;
+  ndiff_t [2:0]      dx5_r;
+  ndiff_t [2:0]      dy5_r;
+  logic   [2:0]      bias5_r;
+  step_t  [2:0][3:0] xstep5_r;
+  step_t  [2:0][3:0] ystep5_r;
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
       decided5_r <= decided4_r;
       colmask5_r <= colmask4_r;
       rowmask5_r <= rowmask4_r;
-      sofs5_r    <= sofs4_r;
+      dx5_r      <= dx4_r;
+      dy5_r      <= dy4_r;
+      bias5_r    <= bias4_r;
       for (int e = 0; e < 3; e++) begin
         xstep5_r[e][0] <= '0;
         xstep5_r[e][1] <= STEP_W'(dy4_r[e]);
@@ -255,10 +248,16 @@ module hy_binner_window
 
   win_t [2:0][SAMPLES-1:0] origin5;
 
+  // The sample offsets are summed with the origin products, so that no
+  // offset per sample is registered
   always_comb begin
+    win_t xofs;
+    win_t yofs;
     for (int e = 0; e < 3; e++) begin
       for (int k = 0; k < SAMPLES; k++) begin
-        origin5[e][k] = WIN_W'(pdy5[e]) - WIN_W'(pdx5[e]) + WIN_W'(sofs5_r[e][k]);
+        xofs = WIN_W'(dy5_r[e]) * $signed({1'b0, 9'(16 * SAMPLE_X[k])});
+        yofs = WIN_W'(dx5_r[e]) * $signed({1'b0, 9'(16 * SAMPLE_Y[k])});
+        origin5[e][k] = WIN_W'(pdy5[e]) - WIN_W'(pdx5[e]) + yofs - xofs - WIN_W'(bias5_r[e]);
       end
     end
   end
