@@ -32,7 +32,7 @@ module hy_binner_desc
     // Stage 7
     input logic [3:0] i_pass,
 
-    // Stage 9
+    // Stage 8
     input  logic         i_valid,
     output hy_bin_desc_t o_desc
 );
@@ -133,7 +133,7 @@ module hy_binner_desc
   end
 
   // ==========================================================================
-  // Stage 8: clipped offsets and biased base
+  // Stage 8: clipped offsets, start values and descriptor
   // ==========================================================================
 
   hy_record_t       rec8_r;
@@ -180,72 +180,6 @@ module hy_binner_desc
     end
   end
 
-  edge_t [2:0] coffc8;
-  edge_t [2:0] roffc8;
-  edge_t [2:0] sbb8;
-  step_t [2:0] colstep3_8;
-  step_t [2:0] rowstep3_8;
-
-  always_comb begin
-    for (int e = 0; e < 3; e++) begin
-      coffc8[e]     = coff8_r[e] + (EDGE_W'(cdx8_r[e]) <<< 8);
-      roffc8[e]     = roff8_r[e] + (EDGE_W'(cdy8_r[e]) <<< 8);
-      sbb8[e]       = sbase8_r[e] - EDGE_W'(bias8_r[e]);
-      colstep3_8[e] = colstep8_r[e] + (colstep8_r[e] <<< 1);
-      rowstep3_8[e] = rowstep8_r[e] + (rowstep8_r[e] <<< 1);
-    end
-  end
-
-  // ==========================================================================
-  // Stage 9: start values and descriptor
-  // ==========================================================================
-
-  hy_record_t       rec9_r;
-  logic             group9_r;
-  logic       [3:0] window_mask9_r;
-  pos_t             lc0_9_r;
-  pos_t             lc1_9_r;
-  pos_t             lr0_9_r;
-  pos_t             lr1_9_r;
-  pos_t             clast_9_r;
-  pos_t             rlast_9_r;
-  logic       [2:0] cofs9_r;
-  logic       [2:0] rofs9_r;
-  step_t      [2:0] colstep9_r;
-  step_t      [2:0] rowstep9_r;
-  step_t      [2:0] colstep3_9_r;
-  step_t      [2:0] rowstep3_9_r;
-  edge_t      [2:0] coff9_r;
-  edge_t      [2:0] coffc9_r;
-  edge_t      [2:0] roff9_r;
-  edge_t      [2:0] roffc9_r;
-  edge_t      [2:0] sbb9_r;
-
-  always_ff @(posedge i_clk) begin
-    if (i_en) begin
-      rec9_r         <= rec8_r;
-      group9_r       <= group8_r;
-      window_mask9_r <= window_mask8_r;
-      lc0_9_r        <= lc0_8_r;
-      lc1_9_r        <= lc1_8_r;
-      lr0_9_r        <= lr0_8_r;
-      lr1_9_r        <= lr1_8_r;
-      clast_9_r      <= clast_8_r;
-      rlast_9_r      <= rlast_8_r;
-      cofs9_r        <= cofs8_r;
-      rofs9_r        <= rofs8_r;
-      colstep9_r     <= colstep8_r;
-      rowstep9_r     <= rowstep8_r;
-      colstep3_9_r   <= colstep3_8;
-      rowstep3_9_r   <= rowstep3_8;
-      coff9_r        <= coff8_r;
-      coffc9_r       <= coffc8;
-      roff9_r        <= roff8_r;
-      roffc9_r       <= roffc8;
-      sbb9_r         <= sbb8;
-    end
-  end
-
   function automatic edge_t step_times(step_t step, step_t step3, logic [2:0] n);
     case (n)
       3'd0:    return '0;
@@ -258,25 +192,32 @@ module hy_binner_desc
 
   // The walker registers the descriptor when it takes it
   always_comb begin
-    o_desc.rec         = rec9_r;
-    o_desc.group       = group9_r;
-    o_desc.c0          = lc0_9_r;
-    o_desc.c1          = lc1_9_r;
-    o_desc.r0          = lr0_9_r;
-    o_desc.r1          = lr1_9_r;
-    o_desc.clast       = clast_9_r;
-    o_desc.rlast       = rlast_9_r;
-    o_desc.window_mask = window_mask9_r;
+    edge_t ybase;
+    step_t colstep3;
+    step_t rowstep3;
+
+    o_desc.rec         = rec8_r;
+    o_desc.group       = group8_r;
+    o_desc.c0          = lc0_8_r;
+    o_desc.c1          = lc1_8_r;
+    o_desc.r0          = lr0_8_r;
+    o_desc.r1          = lr1_8_r;
+    o_desc.clast       = clast_8_r;
+    o_desc.rlast       = rlast_8_r;
+    o_desc.window_mask = window_mask8_r;
     for (int e = 0; e < 3; e++) begin
-      o_desc.edges[e].colstep  = colstep9_r[e];
-      o_desc.edges[e].colstep3 = colstep3_9_r[e];
-      o_desc.edges[e].rowstep  = rowstep9_r[e];
-      o_desc.edges[e].coff     = coff9_r[e];
-      o_desc.edges[e].coffc    = coffc9_r[e];
-      o_desc.edges[e].ybase    = sbb9_r[e] + roff9_r[e];
-      o_desc.edges[e].ybasec   = sbb9_r[e] + roffc9_r[e];
-      o_desc.edges[e].colacc0  = step_times(colstep9_r[e], colstep3_9_r[e], cofs9_r);
-      o_desc.edges[e].rowacc0  = step_times(rowstep9_r[e], rowstep3_9_r[e], rofs9_r);
+      ybase                    = sbase8_r[e] - EDGE_W'(bias8_r[e]) + roff8_r[e];
+      colstep3                 = colstep8_r[e] + (colstep8_r[e] <<< 1);
+      rowstep3                 = rowstep8_r[e] + (rowstep8_r[e] <<< 1);
+      o_desc.edges[e].colstep  = colstep8_r[e];
+      o_desc.edges[e].colstep3 = colstep3;
+      o_desc.edges[e].rowstep  = rowstep8_r[e];
+      o_desc.edges[e].coff     = coff8_r[e];
+      o_desc.edges[e].coffc    = coff8_r[e] + (EDGE_W'(cdx8_r[e]) <<< 8);
+      o_desc.edges[e].ybase    = ybase;
+      o_desc.edges[e].ybasec   = ybase + (EDGE_W'(cdy8_r[e]) <<< 8);
+      o_desc.edges[e].colacc0  = step_times(colstep8_r[e], colstep3, cofs8_r);
+      o_desc.edges[e].rowacc0  = step_times(rowstep8_r[e], rowstep3, rofs8_r);
     end
   end
 

@@ -29,7 +29,7 @@ module hy_binner_setup
 
   localparam int TL = TILE_LOG2;
   localparam int GROUP_SH = 10 + TL;
-  localparam int STAGES = 9;
+  localparam int STAGES = 8;
   localparam int WIDE_W = 24;
 
   typedef hy_bin_diff_t diff_t;
@@ -585,7 +585,7 @@ module hy_binner_setup
   );
 
   // ==========================================================================
-  // Stages 7 to 9: steps and descriptor
+  // Stages 7 and 8: steps and descriptor
   // ==========================================================================
 
   hy_binner_desc u_desc (
