@@ -39,11 +39,13 @@ module hy_binner_window
   localparam int REL_W = TILE_SH + 2;
   localparam int STEP_W = NDIFF_W + 3;
   localparam int WIN_W = 2 * TILE_SH + 5;
+  localparam int LEVEL_W = WIN_W - 8;
 
   typedef logic signed [NDIFF_W-1:0] ndiff_t;
   typedef logic signed [REL_W-1:0] rel_t;
   typedef logic signed [STEP_W-1:0] step_t;
   typedef logic signed [WIN_W-1:0] win_t;
+  typedef logic signed [LEVEL_W-1:0] level_t;
   typedef logic [PIX_W-1:0] pix_t;
 
   // ==========================================================================
@@ -246,18 +248,22 @@ module hy_binner_window
     end
   end
 
-  win_t [2:0][SAMPLES-1:0] origin5;
+  level_t [2:0][SAMPLES-1:0] origin5;
 
   // The sample offsets are summed with the origin products, so that no
-  // offset per sample is registered
+  // offset per sample is registered. A sample value is the origin plus a
+  // whole number of pixels, so the low eight bits of the origin never reach
+  // its sign and are dropped.
   always_comb begin
     win_t xofs;
     win_t yofs;
+    win_t origin;
     for (int e = 0; e < 3; e++) begin
       for (int k = 0; k < SAMPLES; k++) begin
-        xofs = WIN_W'(dy5_r[e]) * $signed({1'b0, 9'(16 * SAMPLE_X[k])});
-        yofs = WIN_W'(dx5_r[e]) * $signed({1'b0, 9'(16 * SAMPLE_Y[k])});
-        origin5[e][k] = WIN_W'(pdy5[e]) - WIN_W'(pdx5[e]) + yofs - xofs - WIN_W'(bias5_r[e]);
+        xofs          = WIN_W'(dy5_r[e]) * $signed({1'b0, 9'(16 * SAMPLE_X[k])});
+        yofs          = WIN_W'(dx5_r[e]) * $signed({1'b0, 9'(16 * SAMPLE_Y[k])});
+        origin        = WIN_W'(pdy5[e]) - WIN_W'(pdx5[e]) + yofs - xofs - WIN_W'(bias5_r[e]);
+        origin5[e][k] = LEVEL_W'(origin >>> 8);
       end
     end
   end
@@ -266,12 +272,12 @@ module hy_binner_window
   // Stage 6: sample signs and pixel coverage
   // ==========================================================================
 
-  logic  [3:0]              decided6_r;
-  logic  [1:0][        3:0] colmask6_r;
-  logic  [1:0][        3:0] rowmask6_r;
-  win_t  [2:0][SAMPLES-1:0] origin6_r;
-  step_t [2:0][        3:0] xstep6_r;
-  step_t [2:0][        3:0] ystep6_r;
+  logic   [3:0]              decided6_r;
+  logic   [1:0][        3:0] colmask6_r;
+  logic   [1:0][        3:0] rowmask6_r;
+  level_t [2:0][SAMPLES-1:0] origin6_r;
+  step_t  [2:0][        3:0] xstep6_r;
+  step_t  [2:0][        3:0] ystep6_r;
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
@@ -301,16 +307,16 @@ module hy_binner_window
   end
 
   always_comb begin
-    win_t value;
-    logic sample_in;
+    level_t value;
+    logic   sample_in;
     for (int j = 0; j < 4; j++) begin
       for (int i = 0; i < 4; i++) begin
         pixel6[j][i] = 1'b0;
         for (int k = 0; k < SAMPLES; k++) begin
           sample_in = 1'b1;
           for (int e = 0; e < 3; e++) begin
-            value = origin6_r[e][k] + (WIN_W'(step6[e][j][i]) <<< 8);
-            sample_in = sample_in && (value[WIN_W-1] == i_swap);
+            value = origin6_r[e][k] + LEVEL_W'(step6[e][j][i]);
+            sample_in = sample_in && (value[LEVEL_W-1] == i_swap);
           end
           pixel6[j][i] = pixel6[j][i] || sample_in;
         end
