@@ -67,7 +67,7 @@ module hy_binner_setup
   end
 
   // ==========================================================================
-  // Stage 1: input, malformed check, box and differences
+  // Stage 1: input, malformed check and box
   // ==========================================================================
 
   hy_record_t rec1_r;
@@ -78,15 +78,13 @@ module hy_binner_setup
     end
   end
 
-  logic        malformed1;
-  crd_t  [2:0] xs1;
-  crd_t  [2:0] ys1;
-  crd_t        bx0_1;
-  crd_t        bx1_1;
-  crd_t        by0_1;
-  crd_t        by1_1;
-  diff_t [2:0] dx1;
-  diff_t [2:0] dy1;
+  logic       malformed1;
+  crd_t [2:0] xs1;
+  crd_t [2:0] ys1;
+  crd_t       bx0_1;
+  crd_t       bx1_1;
+  crd_t       by0_1;
+  crd_t       by1_1;
 
   always_comb begin
     malformed1 = (rec1_r.triangle.state_id >= STATE_ID_W'(STATES));
@@ -107,16 +105,10 @@ module hy_binner_setup
       if (ys1[k] < by0_1) by0_1 = ys1[k];
       if (ys1[k] > by1_1) by1_1 = ys1[k];
     end
-
-    // Edges v0->v1, v1->v2, v2->v0
-    for (int e = 0; e < 3; e++) begin
-      dx1[e] = $signed({1'b0, xs1[(e+1)%3]}) - $signed({1'b0, xs1[e]});
-      dy1[e] = $signed({1'b0, ys1[(e+1)%3]}) - $signed({1'b0, ys1[e]});
-    end
   end
 
   // ==========================================================================
-  // Stage 2: tile range, level, origin and sample box bounds
+  // Stage 2: differences, tile range, level, origin and sample box
   // ==========================================================================
 
   hy_record_t       rec2_r;
@@ -128,8 +120,6 @@ module hy_binner_setup
   crd_t             bx1_2_r;
   crd_t             by0_2_r;
   crd_t             by1_2_r;
-  diff_t      [2:0] dx2_r;
-  diff_t      [2:0] dy2_r;
 
   always_ff @(posedge i_clk) begin
     if (advance) begin
@@ -142,22 +132,28 @@ module hy_binner_setup
       bx1_2_r      <= bx1_1;
       by0_2_r      <= by0_1;
       by1_2_r      <= by1_1;
-      dx2_r        <= dx1;
-      dy2_r        <= dy1;
     end
   end
 
-  pos_t       c0_2;
-  pos_t       c1_2;
-  pos_t       r0_2;
-  pos_t       r1_2;
-  logic       group2;
-  crd_t       ox2;
-  crd_t       oy2;
-  crd_t [1:0] rx2;
-  crd_t [1:0] ry2;
-  logic [3:0] sample_x2;
-  logic [3:0] sample_y2;
+  diff_t [2:0] dx2;
+  diff_t [2:0] dy2;
+  pos_t        c0_2;
+  pos_t        c1_2;
+  pos_t        r0_2;
+  pos_t        r1_2;
+  logic        group2;
+  crd_t        ox2;
+  crd_t        oy2;
+  crd_t  [1:0] rx2;
+  crd_t  [1:0] ry2;
+  logic  [3:0] sample_x2;
+  logic  [3:0] sample_y2;
+
+  // The differences are formed again from the record where they are needed
+  // after the multiplier inputs, because the record is carried anyway
+  function automatic diff_t edge_diff(crd_t head, crd_t tail);
+    return $signed({1'b0, head}) - $signed({1'b0, tail});
+  endfunction
 
   // Sample box of one sample offset on one axis holds a sample column or
   // row inside the render target. The ceiling is folded into the lower bound.
@@ -181,6 +177,12 @@ module hy_binner_setup
     pos_t width;
     pos_t height;
     logic [7:0] area;
+
+    // Edges v0->v1, v1->v2, v2->v0
+    for (int e = 0; e < 3; e++) begin
+      dx2[e] = edge_diff(xs2_r[(e+1)%3], xs2_r[e]);
+      dy2[e] = edge_diff(ys2_r[(e+1)%3], ys2_r[e]);
+    end
 
     c0_2 = POS_W'(bx0_2_r >> TILE_SH);
     r0_2 = POS_W'(by0_2_r >> TILE_SH);
@@ -237,8 +239,8 @@ module hy_binner_setup
       rec3_r       <= rec2_r;
       malformed3_r <= malformed2_r;
       cull3_r      <= cull2_r;
-      dx3_r        <= dx2_r;
-      dy3_r        <= dy2_r;
+      dx3_r        <= dx2;
+      dy3_r        <= dy2;
       rx3_r        <= rx2;
       ry3_r        <= ry2;
       bx0_3_r      <= bx0_2_r;
@@ -374,8 +376,6 @@ module hy_binner_setup
   hy_record_t       rec4_r;
   logic             malformed4_r;
   logic       [1:0] cull4_r;
-  diff_t      [2:0] dx4_r;
-  diff_t      [2:0] dy4_r;
   logic             group4_r;
   pos_t             lc0_4_r;
   pos_t             lc1_4_r;
@@ -396,8 +396,6 @@ module hy_binner_setup
       rec4_r       <= rec3_r;
       malformed4_r <= malformed3_r;
       cull4_r      <= cull3_r;
-      dx4_r        <= dx3_r;
-      dy4_r        <= dy3_r;
       group4_r     <= group3_r;
       lc0_4_r      <= lc0_3 + POS_W'(!first_col_ok3);
       lc1_4_r      <= lc1_3 - POS_W'(!last_col_ok3);
@@ -422,8 +420,6 @@ module hy_binner_setup
   hy_record_t       rec5_r;
   logic             malformed5_r;
   logic       [1:0] cull5_r;
-  diff_t      [2:0] dx5_r;
-  diff_t      [2:0] dy5_r;
   logic             group5_r;
   pos_t             lc0_5_r;
   pos_t             lc1_5_r;
@@ -444,8 +440,6 @@ module hy_binner_setup
       rec5_r       <= rec4_r;
       malformed5_r <= malformed4_r;
       cull5_r      <= cull4_r;
-      dx5_r        <= dx4_r;
-      dy5_r        <= dy4_r;
       group5_r     <= group4_r;
       lc0_5_r      <= lc0_4_r;
       lc1_5_r      <= lc1_4_r;
@@ -480,8 +474,6 @@ module hy_binner_setup
   hy_record_t       rec6_r;
   logic             malformed6_r;
   logic       [1:0] cull6_r;
-  diff_t      [2:0] dx6_r;
-  diff_t      [2:0] dy6_r;
   logic             group6_r;
   pos_t             lc0_6_r;
   pos_t             lc1_6_r;
@@ -504,8 +496,6 @@ module hy_binner_setup
       rec6_r       <= rec5_r;
       malformed6_r <= malformed5_r;
       cull6_r      <= cull5_r;
-      dx6_r        <= dx5_r;
-      dy6_r        <= dy5_r;
       group6_r     <= group5_r;
       lc0_6_r      <= lc0_5_r;
       lc1_6_r      <= lc1_5_r;
@@ -532,8 +522,17 @@ module hy_binner_setup
   logic  [2:0] bias6;
 
   always_comb begin
-    logic zero_area;
-    logic face_cull;
+    crd_t [2:0] xs6;
+    crd_t [2:0] ys6;
+    logic       zero_area;
+    logic       face_cull;
+    int         head;
+    int         tail;
+
+    for (int k = 0; k < 3; k++) begin
+      xs6[k] = rec6_r.triangle.v[k].x[CRD_W-1:0];
+      ys6[k] = rec6_r.triangle.v[k].y[CRD_W-1:0];
+    end
 
     // Negative area winds counter-clockwise, which is front-facing
     swap6     = area6_r[EDGE_W-1];
@@ -544,8 +543,10 @@ module hy_binner_setup
 
     // Swapping v1 and v2 reverses every edge, which negates its function
     for (int e = 0; e < 3; e++) begin
-      sdx6[e]  = swap6 ? -dx6_r[e] : dx6_r[e];
-      sdy6[e]  = swap6 ? -dy6_r[e] : dy6_r[e];
+      head     = swap6 ? e : (e + 1) % 3;
+      tail     = swap6 ? (e + 1) % 3 : e;
+      sdx6[e]  = edge_diff(xs6[head], xs6[tail]);
+      sdy6[e]  = edge_diff(ys6[head], ys6[tail]);
       bias6[e] = !((sdy6[e] == '0 && sdx6[e] > 0) || sdy6[e] < 0);
     end
 
@@ -576,8 +577,8 @@ module hy_binner_setup
       .i_py1   (by1_2_r[CRD_W-1:8]),
       .i_xs    (xs2_r),
       .i_ys    (ys2_r),
-      .i_dx    (dx2_r),
-      .i_dy    (dy2_r),
+      .i_dx    (dx2),
+      .i_dy    (dy2),
       .i_width (i_desc.width),
       .i_height(i_desc.height),
       .i_swap  (swap6),
