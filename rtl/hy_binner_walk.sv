@@ -50,30 +50,57 @@ module hy_binner_walk
   edge_t        [2:0] colacc_r;
   edge_t        [2:0] rowacc_r;
 
+  logic               load;
   logic               issue;
-  logic               last_window;
-  logic               wrap_row;
+  logic               last_window_r;
+  logic               wrap_row_r;
+  logic               load_wide;
+  logic         [1:0] load_end;
+  logic         [1:0] issue_end;
 
-  assign issue = busy_r && advance1;
-  assign wrap_row = wide_r && (col_r + POS_W'(4) > desc_r.c1);
-  assign last_window = wide_r ? (wrap_row && (row_r == desc_r.r1))
-                              : (row_r + POS_W'(2) > desc_r.r1);
-  assign o_ready = !busy_r || (issue && last_window);
+  // Row wrap and last window of a window position, as {last, wrap}
+  function automatic logic [1:0] window_end(pos_t col, pos_t row, pos_t c1, pos_t r1, logic wide);
+    logic wrap;
+    wrap = wide && (col + POS_W'(4) > c1);
+    return {wide ? (wrap && (row == r1)) : (row + POS_W'(2) > r1), wrap};
+  endfunction
+
+  // The end flags of the next window are registered with its position,
+  // because o_ready reaches the stream port through the setup
+  always_comb begin
+    load_wide = (i_desc.c1 - i_desc.c0) > POS_W'(1);
+    load_end  = window_end(i_desc.c0, i_desc.r0, i_desc.c1, i_desc.r1, load_wide);
+    if (!wide_r) begin
+      issue_end = window_end(col_r, row_r + POS_W'(2), desc_r.c1, desc_r.r1, wide_r);
+    end else if (wrap_row_r) begin
+      issue_end = window_end(desc_r.c0, row_r + 1'b1, desc_r.c1, desc_r.r1, wide_r);
+    end else begin
+      issue_end = window_end(col_r + POS_W'(4), row_r, desc_r.c1, desc_r.r1, wide_r);
+    end
+  end
+
+  assign load    = i_valid && o_ready;
+  assign issue   = busy_r && advance1;
+  assign o_ready = !busy_r || (issue && last_window_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      busy_r <= 1'b0;
-    end else if (i_valid && o_ready) begin
-      busy_r <= 1'b1;
-    end else if (issue && last_window) begin
-      busy_r <= 1'b0;
+      busy_r        <= 1'b0;
+      last_window_r <= 1'b0;
+      wrap_row_r    <= 1'b0;
+    end else if (load) begin
+      busy_r                      <= 1'b1;
+      {last_window_r, wrap_row_r} <= load_end;
+    end else if (issue) begin
+      busy_r                      <= !last_window_r;
+      {last_window_r, wrap_row_r} <= issue_end;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_valid && o_ready) begin
+    if (load) begin
       desc_r  <= i_desc;
-      wide_r  <= (i_desc.c1 - i_desc.c0) > POS_W'(1);
+      wide_r  <= load_wide;
       first_r <= 1'b1;
       col_r   <= i_desc.c0;
       row_r   <= i_desc.r0;
@@ -88,7 +115,7 @@ module hy_binner_walk
         for (int e = 0; e < 3; e++) begin
           rowacc_r[e] <= rowacc_r[e] + (hy_bin_step_value(desc_r.edges[e].rowstep) <<< 1);
         end
-      end else if (wrap_row) begin
+      end else if (wrap_row_r) begin
         col_r <= desc_r.c0;
         row_r <= row_r + 1'b1;
         for (int e = 0; e < 3; e++) begin
@@ -177,7 +204,7 @@ module hy_binner_walk
     if (advance1) begin
       rec1_r         <= desc_r.rec;
       first1_r       <= first_r;
-      last1_r        <= last_window;
+      last1_r        <= last_window_r;
       group1_r       <= desc_r.group;
       wide1_r        <= wide_r;
       window_mask1_r <= desc_r.window_mask;
@@ -255,6 +282,13 @@ module hy_binner_walk
     @(posedge i_clk) disable iff (!i_rst_n) valid1_r |-> ((hit1 & ~pos_ok1_r) == '0);
   endproperty
   assert property (p_hit_in_box);
+
+  property p_window_end;
+    @(posedge i_clk) disable iff (!i_rst_n) busy_r |-> ({last_window_r, wrap_row_r} == window_end(
+        col_r, row_r, desc_r.c1, desc_r.r1, wide_r
+    ));
+  endproperty
+  assert property (p_window_end);
 
   property p_walk_in_box;
     @(posedge i_clk) disable iff (!i_rst_n) busy_r |-> (col_r <= desc_r.c1) && (row_r <= desc_r.r1);
