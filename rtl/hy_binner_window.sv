@@ -183,7 +183,7 @@ module hy_binner_window
   end
 
   // ==========================================================================
-  // Stage 4: pixel steps
+  // Stage 4: origin products complete
   // ==========================================================================
 
   logic   [3:0]      decided4_r;
@@ -204,18 +204,8 @@ module hy_binner_window
     end
   end
 
-  step_t [2:0] dx3x4;
-  step_t [2:0] dy3x4;
-
-  always_comb begin
-    for (int e = 0; e < 3; e++) begin
-      dx3x4[e] = STEP_W'(dx4_r[e]) + (STEP_W'(dx4_r[e]) <<< 1);
-      dy3x4[e] = STEP_W'(dy4_r[e]) + (STEP_W'(dy4_r[e]) <<< 1);
-    end
-  end
-
   // ==========================================================================
-  // Stage 5: sample values at the window origin
+  // Stage 5: sample values at the window origin, pixel steps
   // ==========================================================================
 
   logic   [3:0]      decided5_r;
@@ -224,8 +214,6 @@ module hy_binner_window
   ndiff_t [2:0]      dx5_r;
   ndiff_t [2:0]      dy5_r;
   logic   [2:0]      bias5_r;
-  step_t  [2:0][3:0] xstep5_r;
-  step_t  [2:0][3:0] ystep5_r;
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
@@ -235,16 +223,16 @@ module hy_binner_window
       dx5_r      <= dx4_r;
       dy5_r      <= dy4_r;
       bias5_r    <= bias4_r;
-      for (int e = 0; e < 3; e++) begin
-        xstep5_r[e][0] <= '0;
-        xstep5_r[e][1] <= STEP_W'(dy4_r[e]);
-        xstep5_r[e][2] <= STEP_W'(dy4_r[e]) <<< 1;
-        xstep5_r[e][3] <= dy3x4[e];
-        ystep5_r[e][0] <= '0;
-        ystep5_r[e][1] <= STEP_W'(dx4_r[e]);
-        ystep5_r[e][2] <= STEP_W'(dx4_r[e]) <<< 1;
-        ystep5_r[e][3] <= dx3x4[e];
-      end
+    end
+  end
+
+  step_t [2:0] dx3x5;
+  step_t [2:0] dy3x5;
+
+  always_comb begin
+    for (int e = 0; e < 3; e++) begin
+      dx3x5[e] = STEP_W'(dx5_r[e]) + (STEP_W'(dx5_r[e]) <<< 1);
+      dy3x5[e] = STEP_W'(dy5_r[e]) + (STEP_W'(dy5_r[e]) <<< 1);
     end
   end
 
@@ -285,8 +273,16 @@ module hy_binner_window
       colmask6_r <= colmask5_r;
       rowmask6_r <= rowmask5_r;
       origin6_r  <= origin5;
-      xstep6_r   <= xstep5_r;
-      ystep6_r   <= ystep5_r;
+      for (int e = 0; e < 3; e++) begin
+        xstep6_r[e][0] <= '0;
+        xstep6_r[e][1] <= STEP_W'(dy5_r[e]);
+        xstep6_r[e][2] <= STEP_W'(dy5_r[e]) <<< 1;
+        xstep6_r[e][3] <= dy3x5[e];
+        ystep6_r[e][0] <= '0;
+        ystep6_r[e][1] <= STEP_W'(dx5_r[e]);
+        ystep6_r[e][2] <= STEP_W'(dx5_r[e]) <<< 1;
+        ystep6_r[e][3] <= dx3x5[e];
+      end
     end
   end
 
