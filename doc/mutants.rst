@@ -216,9 +216,12 @@ waived. M10 and M17 were first run on their own by ``python3
 dv/mutants/run.py <row> --record``, as stated with each below. After that
 run, M18 left the table with its line, and M35, drawn in its place, was run
 on its own in the same way (killed in 176 s). ``.ci/run`` on a clean clone
-of the final code then ran every row and gave the same result for each. Rows that
-have left the table and the rows drawn in their place are listed in the
-following table.
+of the final code then ran every row and gave the same result for each.
+Later, the binner area change removed the lines of M03 and M13. M36 and M37
+were drawn in their place, and they, M17 and M32 were run on their own by
+``python3 dv/mutants/run.py <rows>`` with the results given below. A case
+that let a drawn row survive is named with the row. Rows that have left the
+table and the rows drawn in their place are listed in the following table.
 
 =====  ===========================================================  =====================
 Row    Change                                                       Seed of the draw
@@ -233,6 +236,10 @@ M33    drawn in place of M12 (datapath class)                       ``hylia-tbr-
 M34    drawn in place of M16 (datapath class)                       ``hylia-tbr-mutants-4``
 M18    left, the blend lane rewrite removed its line                ``hylia-tbr-mutants-1``
 M35    drawn in place of M18 (datapath class)                       ``hylia-tbr-mutants-5``
+M03    left, the binner area change removed its line                ``hylia-tbr-mutants-1``
+M13    left, the binner area change removed its line                ``hylia-tbr-mutants-1``
+M36    drawn in place of M03 (datapath class)                       ``hylia-tbr-mutants-6``
+M37    drawn in place of M13 (datapath class)                       ``hylia-tbr-mutants-6``
 =====  ===========================================================  =====================
 
 The result of every row is given in the following table. A case name is the
@@ -243,7 +250,6 @@ Row  Unit               Class     Case                                 Result   
 ===  =================  ========  ===================================  ==========  ====================
 M01  control            datapath  ``large directed_apb_unaligned 1``   killed      APB response check
 M02  axi arbiter        control   ``eqy``                              equivalent  eqy
-M03  binner             datapath  ``large random 7``                   killed      image or list check
 M04  list manager       control   ``make test-list-manager``           killed      unit testbench check
 M05  tile scheduler     datapath  -                                    waived
 M06  setup              datapath  ``large random 7``                   killed      image or list check
@@ -252,7 +258,6 @@ M08  quad order         datapath  ``make test-quad-order``             killed   
 M09  depth stencil      datapath  ``large review_dr5 1``               killed      image or list check
 M10  blend              control   ``large directed_side_read_wait 1``  killed      assertion
 M11  resolve writeback  control   ``large exhaustion 1``               killed      watchdog
-M13  binner             datapath  -                                    waived
 M14  tile scheduler     control   ``large single 1``                   killed      image or list check
 M15  blend              control   ``large single 1``                   killed      assertion
 M17  binner             datapath  ``miter``                            equivalent  PDR miter
@@ -271,9 +276,22 @@ M32  binner             datapath  ``large directed_box_gaps 1``        killed   
 M33  setup              datapath  ``large single 1``                   killed      image or list check
 M34  raster             datapath  ``large single 1``                   killed      image or list check
 M35  setup              datapath  ``large single 1``                   killed      image or list check
+M36  depth stencil      datapath  ``large overdraw 1``                 killed      watchdog
+M37  resolve writeback  datapath  ``large empty 1``                    killed      assertion
 ===  =================  ========  ===================================  ==========  ====================
 
-Of the 30 rows, 25 are killed, 3 are proved equivalent and 2 are waived.
+Of the 30 rows, 26 are killed, 3 are proved equivalent and 1 is waived.
+
+M36 lets the early depth test report a lane as busy from its last tested
+quad after that quad has moved on. It survived ``large single 1`` and
+``large partial_reload 1``. In ``large overdraw 1`` a later quad at the same
+address waits for the stale entry, which never clears, and the watchdog
+stops the case after 100,000 clocks without a transfer (142 s). M37 swaps
+the write strobes of a color fill, so the words inside the render target
+are not written. It survived ``large single 1``, and ``large empty 1`` stops on the writeback assertion at line 311 of
+``hy_resolve_writeback_wr.sv`` (41 s). M32 was killed again by its case
+(163 s), and M17 was proved again in both builds (20 s), with the walker
+as it now is.
 
 M10 inverts the reset test of the blender's side-read fairness counter, so
 the counter stays at zero and never forces a waiting resolve read past the
@@ -335,11 +353,11 @@ rows 32 s to 161 s once the baseline build had filled the cache.
 Waivers
 =======
 
-Two rows are waived. Each is equivalent in the design by an argument that
+One row is waived. It is equivalent in the design by an argument that
 reaches outside the faulted module, which eqy cannot take in, because eqy
 matches registers and proves every partition by induction on its own. M05
 survived the 47 listed cases it was run against in the large build, before
-the tests added by the merge. M13 was not run against any case.
+the tests added by the merge.
 
 =====  ========================================================================
 Row    Reason
@@ -349,11 +367,4 @@ M05    The fault changes the reset value of the tile scheduler's list state. A
        valid bit is set, and every read of it is qualified by that bit or by
        data that only an allocated slot can have in flight, so the reset value
        is never read. eqy sees two different reset values of one register.
-M13    The fault changes ``<`` to ``<=`` in the column offset of the binner's
-       stage 7 (``hy_binner_desc``). The two differ only when ``sdy7_r`` is
-       zero, and then the offset is ``sdy48_7_r`` against ``-sdy48_7_r``.
-       Both registers are loaded under the same enable from the setup's
-       ``sdy`` and ``48 * sdy``, so ``sdy48_7_r`` is zero whenever
-       ``sdy7_r`` is, and the results are equal. eqy treats the two
-       registers as free inputs.
 =====  ========================================================================
