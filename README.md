@@ -166,9 +166,9 @@ following table.
 | Large | 96.2 %  | 96.3 %   | 90 %      | 359 of 359       |
 | Small | 96.3 %  | 96.6 %   | 90 %      | 358 of 358       |
 
-Of the 30 planted faults of `make mutants`, 25 are killed by their cases, 3
+Of the 30 planted faults of `make mutants`, 26 are killed by their cases, 3
 are proved equivalent (2 by eqy and 1 by a miter proved with SymbiYosys) and
-2 are waived with a reason (doc/mutants.rst).
+1 is waived with a reason (doc/mutants.rst).
 
 ## Known issues
 
