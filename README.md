@@ -220,10 +220,13 @@ runs and reports without failing. Both lists are empty at present.
    its flops and 7.1 % of its cell area (`make synth-unit`, syn/README.rst).
    A rasterizer of 130,977 cells instead of 197,355 was measured and not
    kept, because it missed timing by 126 ps before placement. `hy_blend` as
-   a whole (about 352,000 cells before) has no figure after the change, and
-   `hy_binner` (about 122,000) has not been reduced. The small build keeps
-   its color tile buffers in flops (98,304 bits), because sharing one RAM
-   between buffers lowered its rate.
+   a whole (about 352,000 cells before) has no figure after the change.
+   `hy_binner` went from 141,341 to 120,704 cells in the large build, with
+   35 % fewer flops and 18 % less cell area, and its slack rose from 19.0 to
+   504.9 ps (`make synth-unit`, syn/README.rst). Its 256-bit record is still
+   registered in fourteen places. The small build keeps its color tile
+   buffers in flops (98,304 bits), because sharing one RAM between buffers
+   lowered its rate.
 7. The list manager proofs are bounded and run on a reduced unit (two sets
    of one way, three entries to a list chunk, two tiles and two groups each
    way). With general inputs they run to 12 clocks. Link writes and flushes
