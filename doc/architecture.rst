@@ -106,7 +106,9 @@ The scheduler walks the tiles in row-major order, reads the header, chunks
 and records of each tile with work, and sends (triangle, tile) items to setup
 in submission order, followed by an end token that travels in band through
 every unit up to registration. Header and chunk reads of the next tiles are
-issued while the current tile renders.
+issued while the current tile renders. When the end token is already queued
+behind the tile's last quads, the rasterizer sends it as a flag on their
+beat, so it costs no beat of its own.
 
 Setup builds the edge functions at the tile origin and the depth plane once
 per (triangle, tile). The rasterizer walks the 8x8 blocks met by the
@@ -128,9 +130,11 @@ scoreboard and link behind the youngest in-flight quad of each pixel. Shader
 responses are written into a payload table banked by lane, and a quad is
 ready once it has returned and every predecessor link has been released. A
 picker per lane selects ready quads, the late ones are tested, and every quad
-blends and retires in per-pixel submission order. The pickers take quads of a
-tile whose end token has registered ahead of younger ones, because the next
-tile on that buffer waits for the last of them. The protocol is described
+blends and retires in per-pixel submission order. A beat without a late test
+skips the three stages of the late pipeline, which it may pass because no
+quad in flight there shares a pixel with it. The pickers take quads of a
+tile whose end has registered ahead of younger ones, because the next tile on
+that buffer waits for the last of them. The protocol is described
 with its model checks in the quad ordering document.
 
 Tile buffers
@@ -161,8 +165,10 @@ cost is given in "Hylia-TBR Synthesis", section 4.5.
 Resolve and writeback
 =====================
 
-Once a tile's end token has passed registration, each 8x8 block is resolved
-as soon as its in-flight count is zero, in the order the blocks complete. The
+Once a tile's end has passed registration, each 8x8 block is resolved as
+soon as its in-flight count is zero, in the order the blocks complete. A
+retirement lowers the count in the clock it arrives, and a resolve that
+waits for its next block starts in the clock after that count reaches zero. The
 resolve reads one quad from each of the four quad banks per clock (an aligned
 4x4-pixel square) in both builds, so a block takes four clocks, and puts the
 16 box-filtered pixels into the writeback buffer.

@@ -42,18 +42,18 @@ the other bits mark the lanes present, and one ready serves the beat.
 Port                      Dir  Type                   Description
 ========================  ===  =====================  ============================================
 ``i_state_table``         in   ``hy_state_table_t``   Render states, for the late test choice
-``i_quad*``               in   L x ``hy_quad_t``      Rasterizer quads and end tokens
+``i_quad*``               in   L x ``hy_quad_t``      Rasterizer quads, end tokens, tile ends
 ``o_tquad*``              out  L x ``hy_tquad_t``     Tagged quads to the early test
 ``o_tile_start*``         out  ``hy_tile_info_t``     Pulse when a tile claims its buffer
 ``i_reload_done``         in   1                      Reload of the claimed buffer finished
-``i_early*``              in   L x ``hy_tquad_t``     Early test results, end tokens
+``i_early*``              in   L x ``hy_tquad_t``     Early test results, end tokens, tile ends
 ``o_shd_req*``            out  L x ``hy_shd_req_t``   Shader requests, lane = tag bit 0
 ``i_shd_rsp*``            in   L x ``hy_shd_rsp_t``   Shader responses, ready high out of reset
 ``o_ready*``              out  L x ``hy_ready_t``     Ready quads to the late depth port
 ``i_retire_valid/tag``    in   L x tag                Color write complete, any tag on any lane
 ``o_late_busy``           out  buffers x blocks       A late quad is in flight in the block
 ``o_blk_busy``            out  buffers x blocks       A quad is in flight in the block
-``o_tile_end*``           out  ``hy_tile_info_t``     Pulse when an end token passes registration
+``o_tile_end*``           out  ``hy_tile_info_t``     Pulse when a tile's end passes registration
 ``i_buf_free_valid/id``   in   1, buffer              Writeback released the buffer
 ``o_rsp_err``             out  1                      Pulse for an ignored response
 ========================  ===  =====================  ============================================
@@ -70,8 +70,12 @@ claim raises ``o_tile_start_valid`` one clock later, which still sets the
 clear flags before the beat's early test reads them. A tile with ``op.reload`` set takes
 no beat until ``i_reload_done``. The buffer stays busy until
 ``i_buf_free_valid`` names it, and can be claimed again in that clock, so the
-block counts of a buffer only ever belong to one tile. The end token closes
-the claim.
+block counts of a buffer only ever belong to one tile. The tile's end closes
+the claim. It is the ``tile_last`` flag of lane 0, which the rasterizer sets on
+the tile's last quad beat when the end token is already queued behind that
+beat, and on the end token otherwise. A tile without quads therefore still
+sends its end token, and an end costs a beat of its own only when the token
+reaches the rasterizer's output queue after the tile's last quads.
 
 Each lane has a free bitmap of ``TAGS/L`` tags, and the lowest free tag is
 kept ready in a next-tag register. A pair takes one tag of each lane, so bit 0
@@ -90,8 +94,9 @@ One clock later the link stage forms the predecessor of each covered pixel,
 links, writes the scoreboard word back and pushes the shader request. The two
 quads of a beat lie in different quad banks, so each bank sees at most one
 read and one write per clock. A quad whose early coverage is empty releases
-its tag in the link stage and lowers its block count. The end token raises
-``o_tile_end_valid`` from the link stage.
+its tag in the link stage and lowers its block count. A beat with
+``tile_last`` set raises ``o_tile_end_valid`` from the link stage, after its own
+quads have registered, and an end token registers no quad.
 
 Return, pick and retirement
 ---------------------------
@@ -104,16 +109,18 @@ tag's returned bit is set. Any other response is dropped and pulses
 Each lane has one rotating picker per quad bank. The first choice of bank
 alternates between the lanes every clock, and the second lane picks from the
 other banks, so the two picks of one clock never share a quad bank. Within a
-bank, quads of a tile whose end token has registered go ahead of the others.
+bank, quads of a tile whose end has registered go ahead of the others.
 The next tile on that buffer waits for the last of them, and a rotating
 picker under load can otherwise leave one quad waiting for tens of clocks. A lone
 pick of lane 1 leaves on position 0. The quad and payload RAMs are read in the
 pick clock, and their outputs hold the beat while ``i_ready_ready`` is low.
 
-Retirement inputs are registered, and the retirement stage acts on them one
-clock later. It reads the retiring tag's pixels and successors from flops,
-clears the successors' wait bits or the scoreboard valid bits, lowers the
-block counts and frees the tag.
+A retirement lowers its block count in the clock it arrives, because the
+color write is then complete and the resolve can start on the block one clock
+sooner. The retirement inputs are also registered, and the retirement stage
+acts on them one clock later. It reads the retiring tag's pixels and
+successors from flops, clears the successors' wait bits or the scoreboard
+valid bits, and frees the tag.
 
 Tables
 ======

@@ -1,9 +1,13 @@
 // ============================================================================
-// hy_depth_stencil_late.sv : late test pipeline in pick order
+// hy_depth_stencil_late.sv : late test pipeline and untested bypass
 // ============================================================================
 
 // Stages and credit match the early pipeline. Quads tested early keep their
-// coverage minus the discarded pixels and never touch the tile buffer.
+// coverage minus the discarded pixels and never touch the tile buffer, so a
+// beat without a late test goes straight into the output queue when W does
+// not push in that clock. It may then pass tested quads, which never share a
+// pixel with it, because a quad is picked only after every quad before it at
+// its pixels has retired.
 module hy_depth_stencil_late
   import hy_pkg::*;
   import hy_depth_stencil_pkg::*;
@@ -62,7 +66,41 @@ module hy_depth_stencil_late
   function automatic hy_tm_addr_t lane_addr(hy_ready_t rq);
     return make_addr(rq.buf_id, rq.qx, rq.qy);
   endfunction
+
+  // Discard bits count only for states that allow discard
+  function automatic hy_blend_in_t blend_input(hy_ready_t rq, hy_ds_ctl_t ctl);
+    hy_blend_in_t result;
+    logic [3:0] discard;
+    discard       = ctl.discard_en ? rq.discard : 4'b0000;
+    result.tag    = rq.tag;
+    result.buf_id = rq.buf_id;
+    result.qx     = rq.qx;
+    result.qy     = rq.qy;
+    result.state  = rq.state;
+    result.cov    = rq.cov & ~pixel_to_samples(discard);
+    result.color  = rq.color;
+    return result;
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // ==========================================================================
+  // Bypass of untested beats
+  // ==========================================================================
+
+  logic                     w_valid_r;
+  logic                     bypass;
+  hy_blend_in_t [LANES-1:0] bypass_out;
+
+  always_comb begin
+    bypass = i_issue && !w_valid_r;
+    for (int l = 0; l < LANES; l++) begin
+      if (i_lane_valid[l] && i_quad[l].late) begin
+        bypass = 1'b0;
+      end
+      bypass_out[l] =
+          blend_input(i_quad[l], ds_ctl(i_state_table[i_quad[l].state], i_quad[l].back));
+    end
+  end
 
   // ==========================================================================
   // Issue into R
@@ -76,7 +114,7 @@ module hy_depth_stencil_late
     if (!i_rst_n) begin
       r_valid_r <= 1'b0;
     end else begin
-      r_valid_r <= i_issue;
+      r_valid_r <= i_issue && !bypass;
     end
   end
 
@@ -124,24 +162,11 @@ module hy_depth_stencil_late
   // The shader's depth replaces all four samples of its pixel
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      hy_cov_t    kept;
-      logic [3:0] discard;
-
-      // Discard bits count only for states that allow discard
-      discard              = r_lane_r[l].ctl.discard_en ? r_lane_r[l].rq.discard : 4'b0000;
-      kept                 = r_lane_r[l].rq.cov & ~pixel_to_samples(discard);
-
-      r_test[l].valid      = r_lane_r[l].valid;
-      r_test[l].tested     = r_lane_r[l].tested;
-      r_test[l].ctl        = r_lane_r[l].ctl;
-      r_test[l].test_cov   = kept;
-      r_test[l].out.tag    = r_lane_r[l].rq.tag;
-      r_test[l].out.buf_id = r_lane_r[l].rq.buf_id;
-      r_test[l].out.qx     = r_lane_r[l].rq.qx;
-      r_test[l].out.qy     = r_lane_r[l].rq.qy;
-      r_test[l].out.state  = r_lane_r[l].rq.state;
-      r_test[l].out.cov    = kept;
-      r_test[l].out.color  = r_lane_r[l].rq.color;
+      r_test[l].valid    = r_lane_r[l].valid;
+      r_test[l].tested   = r_lane_r[l].tested;
+      r_test[l].ctl      = r_lane_r[l].ctl;
+      r_test[l].out      = blend_input(r_lane_r[l].rq, r_lane_r[l].ctl);
+      r_test[l].test_cov = r_test[l].out.cov;
       for (int s = 0; s < QUAD_SAMPLES; s++) begin
         r_test[l].test_z[s] = r_lane_r[l].ctl.shader_depth ? r_lane_r[l].rq.shader_z[s/4]
                                                             : r_lane_r[l].rq.z[s];
@@ -190,7 +215,6 @@ module hy_depth_stencil_late
   // W: bank write and output push
   // ==========================================================================
 
-  logic                     w_valid_r;
   logic         [LANES-1:0] w_lane_valid_r;
   logic         [LANES-1:0] w_tested_r;
   hy_blend_in_t [LANES-1:0] w_out_r;
@@ -269,9 +293,9 @@ module hy_depth_stencil_late
   ) u_out (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(w_valid_r),
+      .i_valid(w_valid_r || bypass),
       .o_ready(out_push_ready),
-      .i_data ({w_lane_valid_r, w_out_r}),
+      .i_data (w_valid_r ? {w_lane_valid_r, w_out_r} : {i_lane_valid, bypass_out}),
       .o_valid(out_valid),
       .i_ready(i_blend_ready),
       .o_data ({out_lane, o_blend}),
@@ -290,7 +314,7 @@ module hy_depth_stencil_late
 
 `ifndef SYNTHESIS
   property p_push_room;
-    @(posedge i_clk) disable iff (!i_rst_n) w_valid_r |-> out_push_ready;
+    @(posedge i_clk) disable iff (!i_rst_n) (w_valid_r || bypass) |-> out_push_ready;
   endproperty
   assert property (p_push_room);
 

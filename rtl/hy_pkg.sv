@@ -339,10 +339,12 @@ package hy_pkg;
   typedef logic [QUAD_SAMPLES-1:0] hy_cov_t;
   typedef logic [QUAD_SAMPLES-1:0][DEPTH_W-1:0] hy_qdepth_t;
 
-  // Rasterizer output, one per lane
+  // Rasterizer output, one per lane. The tile ends with the beat whose lane 0
+  // has tile_last set, an end token (kind_end) or the tile's last quads.
   typedef struct packed {
     logic                   kind_end;
     logic                   tile_first;
+    logic                   tile_last;
     hy_tile_info_t          info;
     logic [QUAD_W-1:0]      qx;
     logic [QUAD_W-1:0]      qy;

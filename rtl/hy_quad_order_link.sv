@@ -39,7 +39,9 @@ module hy_quad_order_link
     output logic [2*LANES-1:0]            o_release_valid,
     output logic [2*LANES-1:0][TAG_W-1:0] o_release_tag,
 
-    // Count events, kills first
+    // Count events, kills first. A retirement lowers its block count in the
+    // clock it arrives, one before its tag is freed, because the color write
+    // is then complete and the resolve may start on the block.
     output logic [2*LANES-1:0]                  o_done_valid,
     output logic [2*LANES-1:0][      BUF_W-1:0] o_done_buf,
     output logic [2*LANES-1:0][BLOCK_IDX_W-1:0] o_done_block,
@@ -144,6 +146,7 @@ module hy_quad_order_link
   // ==========================================================================
 
   logic                                        reg_end;
+  logic                                        reg_token;
   logic [LANES-1:0]                            reg_quad;
   logic [LANES-1:0]                            reg_kill;
   logic [LANES-1:0][           3:0]            reg_pixels;
@@ -168,7 +171,9 @@ module hy_quad_order_link
   logic [BANKS-1:0][   BANK_AW-1:0]            wr_addr;
   logic [BANKS-1:0][    WORD_W-1:0]            wr_data;
 
-  assign reg_end = reg_valid_r && reg_r[0].q.kind_end;
+  // A beat may carry its tile's last quads and the tile's end together
+  assign reg_end   = reg_valid_r && reg_r[0].q.tile_last;
+  assign reg_token = reg_valid_r && reg_r[0].q.kind_end;
 
   always_comb begin
     wr_en   = '0;
@@ -176,8 +181,8 @@ module hy_quad_order_link
     wr_data = '0;
     for (int l = 0; l < LANES; l++) begin
       reg_pixels[l] = pixel_mask(reg_r[l].q.cov);
-      reg_quad[l]   = reg_lane_r[l] && !reg_end && (reg_pixels[l] != '0);
-      reg_kill[l]   = reg_lane_r[l] && !reg_end && (reg_pixels[l] == '0);
+      reg_quad[l]   = reg_lane_r[l] && !reg_token && (reg_pixels[l] != '0);
+      reg_kill[l]   = reg_lane_r[l] && !reg_token && (reg_pixels[l] == '0);
       reg_bank[l]   = quad_bank(reg_r[l].q.qx, reg_r[l].q.qy);
       reg_addr[l]   = bank_addr(reg_r[l].q);
       reg_index[l]  = quad_index(reg_r[l].q.qx, reg_r[l].q.qy);
@@ -428,10 +433,10 @@ module hy_quad_order_link
       o_done_late[l]           = reg_r[l].late;
       o_release_valid[LANES+l] = ret_valid_r[l];
       o_release_tag[LANES+l]   = ret_tag_r[l];
-      o_done_valid[LANES+l]    = ret_valid_r[l];
-      o_done_buf[LANES+l]      = info_buf_r[ret_tag_r[l]];
-      o_done_block[LANES+l]    = info_block_r[ret_tag_r[l]];
-      o_done_late[LANES+l]     = info_late_r[ret_tag_r[l]];
+      o_done_valid[LANES+l]    = i_retire_valid[l];
+      o_done_buf[LANES+l]      = info_buf_r[i_retire_tag[l]];
+      o_done_block[LANES+l]    = info_block_r[i_retire_tag[l]];
+      o_done_late[LANES+l]     = info_late_r[i_retire_tag[l]];
     end
   end
 

@@ -138,6 +138,7 @@ module hy_quad_order_reserve
   logic                 reload_wait_r;
   logic                 beat;
   logic                 beat_end;
+  logic                 beat_last;
   logic [    BUF_W-1:0] beat_buf;
   logic                 claim;
   logic                 owned;
@@ -153,11 +154,12 @@ module hy_quad_order_reserve
     end
   end
 
-  assign beat     = i_quad_valid[0];
-  assign beat_end = i_quad[0].kind_end;
-  assign beat_buf = i_quad[0].info.buf_id;
-  assign claim    = beat && i_quad[0].tile_first && !claimed_r && buf_free[beat_buf];
-  assign owned    = claimed_r || (claim && !i_quad[0].info.op.reload);
+  assign beat      = i_quad_valid[0];
+  assign beat_end  = i_quad[0].kind_end;
+  assign beat_last = i_quad[0].tile_last;
+  assign beat_buf  = i_quad[0].info.buf_id;
+  assign claim     = beat && i_quad[0].tile_first && !claimed_r && buf_free[beat_buf];
+  assign owned     = claimed_r || (claim && !i_quad[0].info.op.reload);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -167,7 +169,7 @@ module hy_quad_order_reserve
       o_tile_start_valid <= 1'b0;
     end else begin
       o_tile_start_valid <= claim;
-      if (accept && beat_end) begin
+      if (accept && beat_last) begin
         claimed_r <= 1'b0;
       end else if (claim) begin
         claimed_r <= 1'b1;

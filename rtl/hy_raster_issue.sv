@@ -80,6 +80,7 @@ module hy_raster_issue
     logic              valid;
     logic              kind_end;
     logic              tile_first;
+    logic              tile_last;
     logic              blk_first;
     logic              blk_last;
     logic [QUAD_W-1:0] qx;
@@ -167,10 +168,12 @@ module hy_raster_issue
   end
 
   // Piece flags go to the quad that empties the piece. A marker behind an
-  // emptied piece leaves with it unless it is the tile's end token.
+  // emptied piece leaves with it, and so does the tile's end token, as the
+  // beat's tile_last flag, so that the end takes no beat of its own.
   always_comb begin
     logic head_done;
     logic next_marker;
+    logic next_end;
 
     go          = 1'b0;
     pop_head    = 1'b0;
@@ -179,6 +182,7 @@ module hy_raster_issue
     clear_next  = '0;
     head_done   = 1'b0;
     next_marker = next_valid && (next_rem == '0) && !next.kind_end;
+    next_end    = next_valid && (next_rem == '0) && next.kind_end;
     for (int l = 0; l < LANES; l++) begin
       lane[l] = '0;
     end
@@ -188,8 +192,9 @@ module hy_raster_issue
       if (head_rem == '0) begin
         pop_head = 1'b1;
         if (head.kind_end) begin
-          lane[0].valid    = 1'b1;
-          lane[0].kind_end = 1'b1;
+          lane[0].valid     = 1'b1;
+          lane[0].kind_end  = 1'b1;
+          lane[0].tile_last = 1'b1;
         end
       end else begin
         lane[0]               = quad_lane(head, first_sel);
@@ -209,8 +214,9 @@ module hy_raster_issue
           pop_next                = (next_count == QCNT_W'(1));
         end
         pop_head = head_done;
-        if (head_done && !pop_next && next_marker) begin
-          pop_next = 1'b1;
+        if (head_done && !pop_next && (next_marker || next_end)) begin
+          pop_next          = 1'b1;
+          lane[0].tile_last = next_end;
         end
       end
     end
@@ -234,7 +240,7 @@ module hy_raster_issue
       blk_open_r  <= 1'b0;
       tile_open_r <= 1'b0;
     end else if (go && lane[0].valid) begin
-      tile_open_r <= !lane[0].kind_end;
+      tile_open_r <= !lane[0].tile_last;
       if (LANES > 1 && lane[LANES-1].valid) begin
         blk_open_r <= !lane[LANES-1].blk_last;
       end else if (!lane[0].kind_end) begin
@@ -294,6 +300,7 @@ module hy_raster_issue
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       out_nxt[l].kind_end   = s1_lane_r[l].kind_end;
+      out_nxt[l].tile_last  = s1_lane_r[l].tile_last;
       out_nxt[l].tile_first = s1_lane_r[l].tile_first;
       out_nxt[l].info       = s1_info_r;
       out_nxt[l].qx         = s1_lane_r[l].qx;

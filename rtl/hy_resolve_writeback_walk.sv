@@ -186,6 +186,9 @@ module hy_resolve_writeback_walk
   logic [BLOCK_IDX_W-1:0] pick;
   logic [BLOCK_IDX_W-1:0] block_r;
   logic                   block_start;
+  logic                   pick_start;
+  logic [BLOCK_IDX_W-1:0] start_block;
+  logic                   start_in_target;
   logic                   next_valid_r;
   logic [BLOCK_IDX_W-1:0] next_block_r;
   logic                   next_in_target_r;
@@ -316,8 +319,12 @@ module hy_resolve_writeback_walk
     end
   end
 
-  assign block_start = next_valid_r
-                       && ((state_r == ST_PICK && done_r != '1) || (phase_done && last_phase));
+  // A walk waiting in ST_PICK starts on the current choice, because no block
+  // is being walked that the choice could still name
+  assign pick_start = (state_r == ST_PICK) && (done_r != '1) && (avail != '0);
+  assign block_start = pick_start || (next_valid_r && phase_done && last_phase);
+  assign start_block = pick_start ? pick : next_block_r;
+  assign start_in_target = pick_start ? in_target[pick] : next_in_target_r;
 
   always_comb begin
     o_seg       = '0;
@@ -372,7 +379,7 @@ module hy_resolve_writeback_walk
             state_r <= ST_DRAIN;
           end else if (block_start) begin
             state_r       <= ST_BLOCK;
-            phase_color_r <= spill_r || next_in_target_r;
+            phase_color_r <= spill_r || start_in_target;
           end
         end
         ST_BLOCK: begin
@@ -386,7 +393,7 @@ module hy_resolve_writeback_walk
             end else begin
               done_r <= done_r | walk_mask;
               if (block_start) begin
-                phase_color_r <= spill_r || next_in_target_r;
+                phase_color_r <= spill_r || start_in_target;
               end else if ((done_r | walk_mask) == '1) begin
                 state_r <= ST_DRAIN;
               end else begin
@@ -434,7 +441,7 @@ module hy_resolve_writeback_walk
     next_block_r     <= pick;
     next_in_target_r <= in_target[pick];
     if (block_start) begin
-      block_r <= next_block_r;
+      block_r <= start_block;
     end
     if (state_r == ST_DRAIN) begin
       o_buf_free_id <= buf_r;
@@ -644,8 +651,8 @@ module hy_resolve_writeback_walk
   // A block starts only when it is free and not yet read
   property p_start_free_block;
     @(posedge i_clk) disable iff (!i_rst_n)
-      block_start |-> !done_r[next_block_r] && !i_blk_busy[buf_r][next_block_r]
-                      && !(state_r == ST_BLOCK && next_block_r == block_r);
+      block_start |-> !done_r[start_block] && !i_blk_busy[buf_r][start_block]
+                      && !(state_r == ST_BLOCK && start_block == block_r);
   endproperty
   assert property (p_start_free_block);
 

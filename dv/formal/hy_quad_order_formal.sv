@@ -123,6 +123,7 @@ module hy_quad_order_formal
   always_comb begin
     if (i_rst_n) begin
       assume (!i_quad.kind_end);
+      assume (!i_quad.tile_last);
       assume (i_quad.tile_first);
       assume (i_quad.info.buf_id == '0);
       assume (!i_quad.info.op.reload);

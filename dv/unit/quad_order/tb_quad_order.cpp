@@ -88,10 +88,10 @@ struct Layout {
 };
 
 static const Layout INFO({{"ty", 8}, {"tx", 8}, {"buf", BUF_W}, {"seq", 8}, {"op", 3}});
-static const Layout QUAD({{"kind_end", 1}, {"tile_first", 1}, {"info", INFO.total},
-                          {"qx", QUAD_W}, {"qy", QUAD_W}, {"cov", 16}, {"z", 384},
-                          {"state", 6}, {"back", 1}, {"rec_off", 32}, {"blk_first", 1},
-                          {"blk_last", 1}});
+static const Layout QUAD({{"kind_end", 1}, {"tile_first", 1}, {"tile_last", 1},
+                          {"info", INFO.total}, {"qx", QUAD_W}, {"qy", QUAD_W}, {"cov", 16},
+                          {"z", 384}, {"state", 6}, {"back", 1}, {"rec_off", 32},
+                          {"blk_first", 1}, {"blk_last", 1}});
 static const Layout TQUAD({{"q", QUAD.total}, {"tag", TAG_W}, {"late", 1}});
 static const Layout READY({{"tag", TAG_W}, {"late", 1}, {"buf", BUF_W}, {"qx", QUAD_W},
                            {"qy", QUAD_W}, {"state", 6}, {"back", 1}, {"cov", 16},
@@ -108,6 +108,7 @@ struct Quad {
   int id = -1;
   bool end = false;
   bool first = false;
+  bool last = false;  // lane 0 of the beat that ends its tile
   int tile = 0;
   int buf = 0;
   bool reload = false;
@@ -272,6 +273,11 @@ static void make_stimulus(int tiles, int max_triangles) {
         beats.push_back(beat);
       }
     }
+    // The end rides on the tile's last beat or follows as a beat of its own
+    if (!first && chance(0.5)) {
+      quads[beats.back().lane[0]].last = true;
+      continue;
+    }
     Beat end;
     Quad q;
     q.id = (int)quads.size();
@@ -367,6 +373,7 @@ static void pack_quad(T& port, int base, const Quad& q) {
   int info = base + QUAD.lsb.at("info");
   put(port, base + QUAD.lsb.at("kind_end"), 1, q.end);
   put(port, base + QUAD.lsb.at("tile_first"), 1, q.first);
+  put(port, base + QUAD.lsb.at("tile_last"), 1, q.end || q.last);
   put(port, info + INFO.lsb.at("tx"), 8, q.tile & 0xFF);
   put(port, info + INFO.lsb.at("ty"), 8, (q.tile >> 8) & 0xFF);
   put(port, info + INFO.lsb.at("buf"), BUF_W, q.buf);
@@ -668,13 +675,15 @@ int main(int argc, char** argv) {
         if (!((top->o_tquad_valid >> l) & 1)) continue;
         int base = l * TQUAD.total;
         bool end = get(top->o_tquad, base + TQUAD.lsb.at("q") + QUAD.lsb.at("kind_end"), 1);
+        bool last = get(top->o_tquad, base + TQUAD.lsb.at("q") + QUAD.lsb.at("tile_last"), 1);
         int tile = (int)get(top->o_tquad, base + TQUAD.lsb.at("q") + QUAD.lsb.at("info") +
                                              INFO.lsb.at("tx"), 8);
         int qx = (int)get(top->o_tquad, base + TQUAD.lsb.at("q") + QUAD.lsb.at("qx"), QUAD_W);
         int qy = (int)get(top->o_tquad, base + TQUAD.lsb.at("q") + QUAD.lsb.at("qy"), QUAD_W);
         // Beats leave reservation in the order they entered
         int id = l < (int)reserved.front().lane.size() ? reserved.front().lane[l] : -1;
-        CHECK(id >= 0 && quads[id].end == end && (quads[id].tile & 0xFF) == tile &&
+        CHECK(id >= 0 && quads[id].end == end && (quads[id].end || quads[id].last) == last &&
+                  (quads[id].tile & 0xFF) == tile &&
                   (end || (quads[id].qx == qx && quads[id].qy == qy)),
               "depth port lane %d does not match the raster beat", l);
         if (id < 0) continue;
