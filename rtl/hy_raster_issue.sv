@@ -248,7 +248,7 @@ module hy_raster_issue
   // ==========================================================================
 
   logic                                         s1_valid_r;
-  lane_t                                        s1_lane_r     [LANES];
+  lane_t                                        s1_lane_r     [       LANES];
   hy_tile_info_t                                s1_info_r;
   logic          [ STATE_IDX_W-1:0]             s1_state_r;
   logic                                         s1_back_r;
@@ -256,9 +256,26 @@ module hy_raster_issue
   logic          [QUAD_SAMPLES-1:0][ZOFF_W-1:0] s1_z_offset_r;
   logic          [     DEPTH_W-1:0]             s1_zmin_r;
   logic          [     DEPTH_W-1:0]             s1_zmax_r;
+  logic signed   [      ZOFF_W-1:0]             z_offset      [QUAD_SAMPLES];
   logic                                         out_adv;
 
   assign s1_free = !s1_valid_r || out_adv;
+
+  // Sample depth offsets 16 (Gx u + Gy v) from the quad corner, formed from
+  // the head triangle's gradients. Each is one sum of two constant products,
+  // which keeps the path from the slot read short.
+  always_comb begin
+    for (int p = 0; p < 4; p++) begin
+      for (int s = 0; s < SAMPLES; s++) begin
+        int u;
+        int v;
+        u = 16 * (p % 2) + int'(SAMPLE_X[s]);
+        v = 16 * (p / 2) + int'(SAMPLE_Y[s]);
+        z_offset[4*p+s] = (ZOFF_W'($signed(i_head.grad_x)) * ZOFF_W'(u) +
+                           ZOFF_W'($signed(i_head.grad_y)) * ZOFF_W'(v)) <<< 4;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -270,14 +287,16 @@ module hy_raster_issue
 
   always_ff @(posedge i_clk) begin
     if (s1_free) begin
-      s1_lane_r     <= lane;
-      s1_info_r     <= i_head.info;
-      s1_state_r    <= i_head.state;
-      s1_back_r     <= i_head.back;
-      s1_rec_off_r  <= i_head.rec_off;
-      s1_z_offset_r <= i_head.z_offset;
-      s1_zmin_r     <= i_head.zmin;
-      s1_zmax_r     <= i_head.zmax;
+      s1_lane_r    <= lane;
+      s1_info_r    <= i_head.info;
+      s1_state_r   <= i_head.state;
+      s1_back_r    <= i_head.back;
+      s1_rec_off_r <= i_head.rec_off;
+      for (int s = 0; s < QUAD_SAMPLES; s++) begin
+        s1_z_offset_r[s] <= z_offset[s];
+      end
+      s1_zmin_r <= i_head.zmin;
+      s1_zmax_r <= i_head.zmax;
     end
   end
 

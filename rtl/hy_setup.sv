@@ -26,7 +26,6 @@ module hy_setup
   localparam int N_W = DZ_W + DIFF_W + 1;
   localparam int NR_P_W = N_W + RECIP_W + 1;
   localparam int PX_W = 13;
-  localparam int OFF_U_W = 6;
 
   // ==========================================================================
   // Carried item
@@ -321,32 +320,6 @@ module hy_setup
       .o_p  (gy_ry)
   );
 
-  // Quad sample offsets, x terms for pixel columns 0 and 1 and y terms for
-  // rows 0 and 1, then the sixteen sums
-  localparam int GU_W = GRAD_W + OFF_U_W;
-
-  logic signed [GU_W-1:0] grad_u_r[8];
-  logic signed [GU_W-1:0] grad_v_r[8];
-  logic signed [ZOFF_W-1:0] z_offset_r[QUAD_SAMPLES];
-  logic signed [ZOFF_W-1:0] z_offset_out_r[QUAD_SAMPLES];
-
-  always_ff @(posedge i_clk) begin
-    if (adv) begin
-      for (int c = 0; c < 2; c++) begin
-        for (int k = 0; k < SAMPLES; k++) begin
-          grad_u_r[4*c+k] <= GU_W'(grad_x_r[ST_GRAD]) * GU_W'(16 * c + int'(SAMPLE_X[k]));
-          grad_v_r[4*c+k] <= GU_W'(grad_y_r[ST_GRAD]) * GU_W'(16 * c + int'(SAMPLE_Y[k]));
-        end
-      end
-      for (int p = 0; p < 4; p++) begin
-        for (int k = 0; k < SAMPLES; k++) begin
-          z_offset_r[4*p+k] <= (ZOFF_W'(grad_u_r[4*(p%2)+k]) + ZOFF_W'(grad_v_r[4*(p/2)+k])) <<< 4;
-        end
-      end
-      z_offset_out_r <= z_offset_r;
-    end
-  end
-
   // ==========================================================================
   // Edges at the tile origin
   // ==========================================================================
@@ -534,11 +507,8 @@ module hy_setup
     setup_nxt.z_origin = ZPLANE_W'({carry_r[ST_GPROD].z[0], 16'h8000}) + ZPLANE_W'(gx_rx) + ZPLANE_W'(gy_ry);
     setup_nxt.grad_x = grad_x_r[ST_GPROD];
     setup_nxt.grad_y = grad_y_r[ST_GPROD];
-    for (int s = 0; s < QUAD_SAMPLES; s++) begin
-      setup_nxt.z_offset[s] = z_offset_out_r[s];
-    end
-    setup_nxt.zmin   = zmin_r;
-    setup_nxt.zmax   = zmax_r;
+    setup_nxt.zmin = zmin_r;
+    setup_nxt.zmax = zmax_r;
     setup_nxt.px_min = TILE_LOG2'(clip_x0 - tile_px0);
     setup_nxt.px_max = TILE_LOG2'(clip_x1 - tile_px0);
     setup_nxt.py_min = TILE_LOG2'(clip_y0 - tile_py0);

@@ -33,32 +33,29 @@ package hy_setup_pkg;
 
   // Edge values are E - bias at the tile origin, so a sample is inside when
   // the stepped value is not negative. Steps are per sixteenth of a pixel.
-  // z_origin already holds the rounding term 2^15. z_offset[4*p+k] is
-  // 16*(Gx*u + Gy*v) for sample k of pixel p of a quad, from the quad's
-  // top-left corner. corner_sub is the offset of the sample corner that
-  // maximizes the edge over a sub-block.
+  // z_origin already holds the rounding term 2^15. corner_sub is the offset
+  // of the sample corner that maximizes the edge over a sub-block.
   typedef struct packed {
-    logic                                kind_end;
-    logic                                tile_first;
-    hy_tile_info_t                       info;
-    logic [STATE_IDX_W-1:0]              state;
-    logic                                back;
-    logic [REC_OFF_W-1:0]                rec_off;
-    logic                                empty;
-    logic [2:0][EDGE_W-1:0]              edge_origin;
-    logic [2:0][STEP_W-1:0]              step_x;
-    logic [2:0][STEP_W-1:0]              step_y;
-    logic [2:0][CORNER_W-1:0]            corner_sub;
-    logic [ZPLANE_W-1:0]                 z_origin;
-    logic [GRAD_W-1:0]                   grad_x;
-    logic [GRAD_W-1:0]                   grad_y;
-    logic [QUAD_SAMPLES-1:0][ZOFF_W-1:0] z_offset;
-    logic [DEPTH_W-1:0]                  zmin;
-    logic [DEPTH_W-1:0]                  zmax;
-    logic [TILE_LOG2-1:0]                px_min;
-    logic [TILE_LOG2-1:0]                px_max;
-    logic [TILE_LOG2-1:0]                py_min;
-    logic [TILE_LOG2-1:0]                py_max;
+    logic                     kind_end;
+    logic                     tile_first;
+    hy_tile_info_t            info;
+    logic [STATE_IDX_W-1:0]   state;
+    logic                     back;
+    logic [REC_OFF_W-1:0]     rec_off;
+    logic                     empty;
+    logic [2:0][EDGE_W-1:0]   edge_origin;
+    logic [2:0][STEP_W-1:0]   step_x;
+    logic [2:0][STEP_W-1:0]   step_y;
+    logic [2:0][CORNER_W-1:0] corner_sub;
+    logic [ZPLANE_W-1:0]      z_origin;
+    logic [GRAD_W-1:0]        grad_x;
+    logic [GRAD_W-1:0]        grad_y;
+    logic [DEPTH_W-1:0]       zmin;
+    logic [DEPTH_W-1:0]       zmax;
+    logic [TILE_LOG2-1:0]     px_min;
+    logic [TILE_LOG2-1:0]     px_max;
+    logic [TILE_LOG2-1:0]     py_min;
+    logic [TILE_LOG2-1:0]     py_max;
   } hy_setup_t;
 
   // ==========================================================================
