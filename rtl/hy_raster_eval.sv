@@ -138,7 +138,7 @@ module hy_raster_eval
   assign tri_e1 = i_table[e1_r.slot];
 
   // ==========================================================================
-  // Stage 2, block products, lane offsets and sample offsets
+  // Stage 2, block products and lane offsets
   // ==========================================================================
 
   logic                     e2_valid_r;
@@ -148,8 +148,6 @@ module hy_raster_eval
   logic signed [  GQ_W-1:0] e2_gyq_r;
   logic signed [  LD_W-1:0] e2_ld_r    [PIECE_QUADS] [3];
   logic signed [  LZ_W-1:0] e2_lz_r    [PIECE_QUADS];
-  logic signed [ OFF_W-1:0] e2_ox_r    [          3] [2] [SAMPLES];
-  logic signed [ OFF_W-1:0] e2_oy_r    [          3] [2] [SAMPLES];
   logic        [QUAD_W-1:0] blk_qx;
   logic        [QUAD_W-1:0] blk_qy;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -192,25 +190,8 @@ module hy_raster_eval
         end
       end
       for (int k = 0; k < 3; k++) begin
-        e2_tm_r[k] <= TM_W'($signed(
-            tri_e1.step_x[k]
-        )) * TM_W'($signed(
-            {1'b0, blk_qx}
-        )) + TM_W'($signed(
-            tri_e1.step_y[k]
-        )) * TM_W'($signed(
-            {1'b0, blk_qy}
-        ));
-        for (int s = 0; s < SAMPLES; s++) begin
-          for (int c = 0; c < 2; c++) begin
-            e2_ox_r[k][c][s] <= OFF_W'($signed(
-                tri_e1.step_x[k]
-            )) * OFF_W'(16 * c + int'(SAMPLE_X[s]));
-            e2_oy_r[k][c][s] <= OFF_W'($signed(
-                tri_e1.step_y[k]
-            )) * OFF_W'(16 * c + int'(SAMPLE_Y[s]));
-          end
-        end
+        e2_tm_r[k] <= TM_W'($signed(tri_e1.step_x[k])) * TM_W'($signed({1'b0, blk_qx})) +
+            TM_W'($signed(tri_e1.step_y[k])) * TM_W'($signed({1'b0, blk_qy}));
       end
     end
   end
@@ -227,10 +208,11 @@ module hy_raster_eval
   piece_pos_t                   e3_r;
   logic signed [EDGE_SAT_W-1:0] e3_es_r    [          3];
   logic signed [  ZPLANE_W-1:0] e3_zp_r;
-  logic signed [      LD_W-1:0] e3_ld_r    [PIECE_QUADS] [3];
+  logic signed [      LD_W-1:0] e3_ld_r    [PIECE_QUADS] [      3];
   logic signed [      LZ_W-1:0] e3_lz_r    [PIECE_QUADS];
-  logic signed [     OFF_W-1:0] e3_ox_r    [          3] [2] [SAMPLES];
-  logic signed [     OFF_W-1:0] e3_oy_r    [          3] [2] [SAMPLES];
+  logic signed [     OFF_W-1:0] e3_sample_r[          3] [SAMPLES];
+  logic signed [    STEP_W-1:0] e3_step_x_r[          3];
+  logic signed [    STEP_W-1:0] e3_step_y_r[          3];
   /* verilator lint_off UNUSEDSIGNAL */
   hy_setup_t                    tri_e3;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -246,8 +228,6 @@ module hy_raster_eval
   always_ff @(posedge i_clk) begin
     if (adv) begin
       e3_r    <= e2_r;
-      e3_ox_r <= e2_ox_r;
-      e3_oy_r <= e2_oy_r;
       e3_ld_r <= e2_ld_r;
       e3_lz_r <= e2_lz_r;
       for (int k = 0; k < 3; k++) begin
@@ -262,19 +242,32 @@ module hy_raster_eval
         end
       end
       e3_zp_r <= $signed(tri_e2.z_origin) + ((ZPLANE_W'(e2_gxq_r) + ZPLANE_W'(e2_gyq_r)) <<< 9);
+
+      // Sample terms of the pixel at the quad corner
+      for (int k = 0; k < 3; k++) begin
+        e3_step_x_r[k] <= tri_e2.step_x[k];
+        e3_step_y_r[k] <= tri_e2.step_y[k];
+        for (int s = 0; s < SAMPLES; s++) begin
+          e3_sample_r[k][s] <= OFF_W'($signed(tri_e2.step_x[k])) * OFF_W'(int'(SAMPLE_X[s])) +
+              OFF_W'($signed(tri_e2.step_y[k])) * OFF_W'(int'(SAMPLE_Y[s]));
+        end
+      end
     end
   end
 
   assign tri_e3 = i_table[e3_r.slot];
 
   // ==========================================================================
-  // Stage 4, row values and quad depth bases
+  // Stage 4, quad corner values, sample offsets and quad depth bases
   // ==========================================================================
 
+  // The sample offsets from the quad corner depend on the triangle only, so
+  // one set serves every lane. Their sample terms are registered in stage 3
+  // to keep the slot read off this path.
   logic                         e4_valid_r;
   piece_pos_t                   e4_r;
-  logic signed [EDGE_SAT_W-1:0] e4_row_r   [PIECE_QUADS] [3][      2] [SAMPLES];
-  logic signed [     OFF_W-1:0] e4_ox_r    [          3] [2][SAMPLES];
+  logic signed [EDGE_SAT_W-1:0] e4_quad_r  [PIECE_QUADS] [3];
+  logic signed [     OFF_W-1:0] e4_soff_r  [          3] [4] [SAMPLES];
   logic signed [      ZQ_W-1:0] e4_zq_r    [PIECE_QUADS];
   /* verilator lint_off UNUSEDSIGNAL */
   hy_setup_t                    tri_e4;
@@ -290,17 +283,30 @@ module hy_raster_eval
 
   always_ff @(posedge i_clk) begin
     if (adv) begin
-      e4_r    <= e3_r;
-      e4_ox_r <= e3_ox_r;
+      e4_r <= e3_r;
+
+      // Sample offsets of the four pixels
+      for (int k = 0; k < 3; k++) begin
+        for (int p = 0; p < 4; p++) begin
+          logic signed [OFF_W-1:0] pixel;
+          pixel = '0;
+          if (p % 2 == 1) begin
+            pixel = pixel + (OFF_W'(e3_step_x_r[k]) <<< 4);
+          end
+          if (p / 2 == 1) begin
+            pixel = pixel + (OFF_W'(e3_step_y_r[k]) <<< 4);
+          end
+          for (int s = 0; s < SAMPLES; s++) begin
+            e4_soff_r[k][p][s] <= e3_sample_r[k][s] + pixel;
+          end
+        end
+      end
+
+      // Quad corners and depth bases
       for (int l = 0; l < PIECE_QUADS; l++) begin
         logic signed [ZPLANE_W-1:0] base;
         for (int k = 0; k < 3; k++) begin
-          for (int r = 0; r < 2; r++) begin
-            for (int s = 0; s < SAMPLES; s++) begin
-              e4_row_r[l][k][r][s] <= e3_es_r[k] + (EDGE_SAT_W'(e3_ld_r[l][k]) <<< 5) +
-                  EDGE_SAT_W'(e3_oy_r[k][r][s]);
-            end
-          end
+          e4_quad_r[l][k] <= e3_es_r[k] + (EDGE_SAT_W'(e3_ld_r[l][k]) <<< 5);
         end
         base = e3_zp_r + (ZPLANE_W'(e3_lz_r[l]) <<< 9);
         if (base > ZPLANE_W'(ZQ_MAX)) begin
@@ -346,7 +352,7 @@ module hy_raster_eval
           cov[l][4*p+s] = pixel_in;
           for (int k = 0; k < 3; k++) begin
             logic signed [EDGE_SAT_W-1:0] value;
-            value = e4_row_r[l][k][p/2][s] + EDGE_SAT_W'(e4_ox_r[k][p%2][s]);
+            value = e4_quad_r[l][k] + EDGE_SAT_W'(e4_soff_r[k][p][s]);
             if (value[EDGE_SAT_W-1]) begin
               cov[l][4*p+s] = 1'b0;
             end
