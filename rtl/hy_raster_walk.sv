@@ -136,9 +136,7 @@ module hy_raster_walk
 
   logic                          s1_valid_r;
   walk_blk_t                     s1_r;
-  logic signed [     BASE_W-1:0] s1_base_r  [3];
-  logic signed [       TB_W-1:0] s1_tb_r    [3];
-  logic signed [       STEP_W:0] s1_pos_r   [3];
+  logic signed [       BASE_W:0] s1_corner_r[3];
   logic signed [     STEP_W-1:0] s1_sx_r    [3];
   logic signed [     STEP_W-1:0] s1_sy_r    [3];
   logic        [BLOCK_QUADS-1:0] box_hit;
@@ -166,7 +164,8 @@ module hy_raster_walk
   end
 
   // The quad corner term is the sub-block term less 32 steps on every
-  // rising axis
+  // rising axis. The whole block corner sum is formed here so that stage 2
+  // only clamps it.
   always_ff @(posedge i_clk) begin
     if (adv) begin
       s1_r.slot    <= cur_slot_r;
@@ -182,24 +181,18 @@ module hy_raster_walk
       for (int k = 0; k < 3; k++) begin
         logic signed [STEP_W-1:0] rise_x;
         logic signed [STEP_W-1:0] rise_y;
+        logic signed [  TB_W-1:0] block;
         rise_x = cur_r.step_x[k][STEP_W-1] ? '0 : $signed(cur_r.step_x[k]);
         rise_y = cur_r.step_y[k][STEP_W-1] ? '0 : $signed(cur_r.step_y[k]);
+        block = TB_W'($signed(cur_r.step_x[k])) * TB_W'($signed({1'b0, bx_r})) +
+            TB_W'($signed(cur_r.step_y[k])) * TB_W'($signed({1'b0, by_r}));
 
-        s1_base_r[k] <= BASE_W'($signed(
+        s1_corner_r[k] <= (BASE_W + 1)'($signed(
             cur_r.edge_origin[k]
-        )) + BASE_W'($signed(
+        )) + (BASE_W + 1)'($signed(
             cur_r.corner_sub[k]
-        ));
-        s1_tb_r[k] <= TB_W'($signed(
-            cur_r.step_x[k]
-        )) * TB_W'($signed(
-            {1'b0, bx_r}
-        )) + TB_W'($signed(
-            cur_r.step_y[k]
-        )) * TB_W'($signed(
-            {1'b0, by_r}
-        ));
-        s1_pos_r[k] <= (STEP_W + 1)'(rise_x) + (STEP_W + 1)'(rise_y);
+        )) + ((BASE_W + 1)'(block) <<< 7) - ((BASE_W + 1)'(rise_x) <<< 5) -
+            ((BASE_W + 1)'(rise_y) <<< 5);
         s1_sx_r[k] <= cur_r.step_x[k];
         s1_sy_r[k] <= cur_r.step_y[k];
       end
@@ -230,15 +223,12 @@ module hy_raster_walk
     if (adv) begin
       s2_r <= s1_r;
       for (int k = 0; k < 3; k++) begin
-        logic signed [BASE_W:0] corner;
-        corner = (BASE_W + 1)'(s1_base_r[k]) + ((BASE_W + 1)'(s1_tb_r[k]) <<< 7) -
-            ((BASE_W + 1)'(s1_pos_r[k]) <<< 5);
-        if (corner > (BASE_W + 1)'(EDGE_CLAMP)) begin
+        if (s1_corner_r[k] > (BASE_W + 1)'(EDGE_CLAMP)) begin
           s2_corner_r[k] <= EDGE_CLAMP;
-        end else if (corner < -(BASE_W + 1)'(EDGE_CLAMP)) begin
+        end else if (s1_corner_r[k] < -(BASE_W + 1)'(EDGE_CLAMP)) begin
           s2_corner_r[k] <= -EDGE_CLAMP;
         end else begin
-          s2_corner_r[k] <= corner[EDGE_SAT_W-1:0];
+          s2_corner_r[k] <= s1_corner_r[k][EDGE_SAT_W-1:0];
         end
         for (int d = 0; d < 4; d++) begin
           s2_off_x_r[k][d] <= EDGE_SAT_W'(s1_sx_r[k]) * EDGE_SAT_W'(32 * d);
