@@ -351,10 +351,10 @@ module hy_blend
   // ==========================================================================
 
   // In-flight quads, for the pixel overlap check
-  logic [7:1][LANES-1:0]                 fly_valid_r;
-  logic [7:1][LANES-1:0][     BUF_W-1:0] fly_buf_r;
-  logic [7:1][LANES-1:0][QUAD_IDX_W-1:0] fly_quad_r;
-  logic [7:1][LANES-1:0][           3:0] fly_pixels_r;
+  logic [3:1][LANES-1:0]                 fly_valid_r;
+  logic [3:1][LANES-1:0][     BUF_W-1:0] fly_buf_r;
+  logic [3:1][LANES-1:0][QUAD_IDX_W-1:0] fly_quad_r;
+  logic [3:1][LANES-1:0][           3:0] fly_pixels_r;
 
   function automatic logic [3:0] pixels_of(hy_cov_t cov);
     logic [3:0] pixels;
@@ -368,14 +368,14 @@ module hy_blend
     if (!i_rst_n) begin
       fly_valid_r <= '0;
     end else begin
-      fly_valid_r <= {fly_valid_r[6:1], lane_fire};
+      fly_valid_r <= {fly_valid_r[2:1], lane_fire};
     end
     for (int l = 0; l < LANES; l++) begin
       fly_buf_r[1][l]    <= i_blend[l].buf_id;
       fly_quad_r[1][l]   <= quad_index(i_blend[l].qx, i_blend[l].qy);
       fly_pixels_r[1][l] <= pixels_of(i_blend[l].cov);
     end
-    for (int s = 2; s <= 7; s++) begin
+    for (int s = 2; s <= 3; s++) begin
       fly_buf_r[s]    <= fly_buf_r[s-1];
       fly_quad_r[s]   <= fly_quad_r[s-1];
       fly_pixels_r[s] <= fly_pixels_r[s-1];
@@ -388,7 +388,7 @@ module hy_blend
   always_comb begin
     pixel_overlap = 1'b0;
     for (int l = 0; l < LANES; l++) begin
-      for (int s = 1; s <= 6; s++) begin
+      for (int s = 1; s <= 3; s++) begin
         for (int m = 0; m < LANES; m++) begin
           if (lane_fire[l] && fly_valid_r[s][m] && fly_buf_r[s][m] == i_blend[l].buf_id
               && fly_quad_r[s][m] == quad_index(
@@ -532,15 +532,15 @@ module hy_blend
   for (genvar gl = 0; gl < LANES; gl++) begin : g_retire_check
     property p_retire_after_fire;
       @(posedge i_clk) disable iff (!i_rst_n)
-        lane_fire[gl] |-> ##7 (o_retire_valid[gl] && o_retire_tag[gl] == $past(
-          i_blend[gl].tag, 7
+        lane_fire[gl] |-> ##4 (o_retire_valid[gl] && o_retire_tag[gl] == $past(
+          i_blend[gl].tag, 4
       ));
     endproperty
     assert property (p_retire_after_fire);
 
     property p_retire_only_fired;
       @(posedge i_clk) disable iff (!i_rst_n) o_retire_valid[gl] |-> $past(
-          lane_fire[gl], 7
+          lane_fire[gl], 4
       );
     endproperty
     assert property (p_retire_only_fired);

@@ -3,7 +3,7 @@
 // ============================================================================
 
 // The pipeline never stalls. A quad accepted in cycle 0 has its destination
-// quad in cycle 1, writes the tile buffer in cycle 6 and retires in cycle 7.
+// quad in cycle 1, writes the tile buffer in cycle 3 and retires in cycle 4.
 module hy_blend_lane
   import hy_pkg::*;
   import hy_blend_pkg::*;
@@ -20,19 +20,19 @@ module hy_blend_lane
     // Cycle 1, cleared pixels already replaced by the clear color
     input hy_tm_data_t i_dst,
 
-    // Cycle 6
+    // Cycle 3
     output logic                         o_wr_valid,
     output logic        [     BUF_W-1:0] o_wr_buf,
     output logic        [QUAD_IDX_W-1:0] o_wr_quad,
     output logic        [           3:0] o_wr_pixels,
     output hy_tm_data_t                  o_wr_data,
 
-    // Cycle 7
+    // Cycle 4
     output logic             o_retire_valid,
     output logic [TAG_W-1:0] o_retire_tag
 );
 
-  localparam int LAST = 7;
+  localparam int LAST = 4;
 
   // ==========================================================================
   // Control pipeline
@@ -214,10 +214,10 @@ module hy_blend_lane
   end
 
   // ==========================================================================
-  // Cycles 2 to 5: sample datapaths
+  // Cycles 2 and 3: sample datapaths
   // ==========================================================================
 
-  hy_tm_data_t s6_word;
+  hy_tm_data_t s3_word;
 
   for (genvar gs = 0; gs < QUAD_SAMPLES; gs++) begin : g_sample
     hy_blend_sample u_sample (
@@ -238,24 +238,24 @@ module hy_blend_lane
         .i_eq_alpha     (ctl_r[3].eq_alpha),
         .i_mask         (ctl_r[3].mask),
         .i_cov          (ctl_r[3].cov[gs]),
-        .o_word         (s6_word[gs])
+        .o_word         (s3_word[gs])
     );
   end
 
   // ==========================================================================
-  // Cycle 6: write, cycle 7: retire
+  // Cycle 3: write, cycle 4: retire
   // ==========================================================================
 
   always_comb begin
     for (int p = 0; p < 4; p++) begin
-      o_wr_pixels[p] = (ctl_r[6].cov[SAMPLES*p+:SAMPLES] != '0);
+      o_wr_pixels[p] = (ctl_r[3].cov[SAMPLES*p+:SAMPLES] != '0);
     end
   end
 
-  assign o_wr_valid     = valid_r[6];
-  assign o_wr_buf       = ctl_r[6].buf_id;
-  assign o_wr_quad      = ctl_r[6].quad;
-  assign o_wr_data      = s6_word;
+  assign o_wr_valid     = valid_r[3];
+  assign o_wr_buf       = ctl_r[3].buf_id;
+  assign o_wr_quad      = ctl_r[3].quad;
+  assign o_wr_data      = s3_word;
   assign o_retire_valid = valid_r[LAST];
   assign o_retire_tag   = ctl_r[LAST].tag;
 

@@ -28,7 +28,7 @@ module hy_blend_sample
     input logic            [3:0] i_mask,
     input logic                  i_cov,
 
-    // Cycle 6
+    // Cycle 3
     output logic [31:0] o_word
 );
 
@@ -207,17 +207,6 @@ module hy_blend_sample
     end
   end
 
-  // ==========================================================================
-  // Cycles 4 and 5: delay to the tile buffer write
-  // ==========================================================================
-
-  logic [31:0] s4_word;
-  logic [31:0] s5_word;
-
-  always_ff @(posedge i_clk) begin
-    s4_word <= pack_color(i_wide, result);
-    s5_word <= s4_word;
-    o_word  <= s5_word;
-  end
+  assign o_word = pack_color(i_wide, result);
 
 endmodule
