@@ -21,6 +21,12 @@ namespace {
 constexpr int PIXELS  = 4;
 constexpr int SAMPLES = 16;
 
+// A quad accepted in cycle 0 writes in cycle 3 and retires in cycle 4. The
+// retirement releases the next quad at a pixel, so it must never come
+// before the write.
+constexpr uint64_t WRITE_CYCLE  = 3;
+constexpr uint64_t RETIRE_CYCLE = 4;
+
 struct Options {
   uint64_t seed  = 1;
   int      quads = 200000;
@@ -28,6 +34,7 @@ struct Options {
 
 struct Expected {
   uint32_t tag;
+  uint64_t accepted;
   uint32_t pixels;
   uint32_t words[SAMPLES];
 };
@@ -131,7 +138,8 @@ class Bench {
     }
 
     Expected expected{};
-    expected.tag = tag_;
+    expected.tag      = tag_;
+    expected.accepted = cycle_;
     for (int s = 0; s < SAMPLES; s++) {
       bool covered      = (cov >> s) & 1;
       expected.words[s] = covered ? hy_ref::blend_sample(state, wide, dst[s], color[s / 4]) : dst[s];
@@ -170,6 +178,10 @@ class Bench {
       }
       const Expected& expected = pending_.front();
       written_++;
+      if (cycle_ - expected.accepted != WRITE_CYCLE) {
+        Log::error("blend", format("tag %u written in cycle %llu", expected.tag,
+                                   static_cast<unsigned long long>(cycle_ - expected.accepted)));
+      }
       if (top_->o_wr_pixels != expected.pixels) {
         Log::error("blend", format("tag %u pixels 0x%x, expected 0x%x", expected.tag,
                                    top_->o_wr_pixels, expected.pixels));
@@ -182,12 +194,15 @@ class Bench {
                                      expected.tag, s, word, expected.words[s]));
         }
       }
-      retiring_.push_back(expected.tag);
+      retiring_.push_back(expected);
       pending_.pop_front();
     }
     if (top_->o_retire_valid) {
-      if (retiring_.empty() || retiring_.front() != top_->o_retire_tag) {
+      if (retiring_.empty() || retiring_.front().tag != top_->o_retire_tag) {
         Log::error("blend", format("retire of tag %u out of order", top_->o_retire_tag));
+      } else if (cycle_ - retiring_.front().accepted != RETIRE_CYCLE) {
+        Log::error("blend", format("tag %u retired in cycle %llu", top_->o_retire_tag,
+                                   static_cast<unsigned long long>(cycle_ - retiring_.front().accepted)));
       }
       if (!retiring_.empty()) retiring_.pop_front();
     }
@@ -197,7 +212,7 @@ class Bench {
   Random                         random_;
   std::unique_ptr<Vtb_blend_top> top_;
   std::deque<Expected>           pending_;
-  std::deque<uint32_t>           retiring_;
+  std::deque<Expected>           retiring_;
   uint32_t                       tag_      = 0;
   uint64_t                       cycle_    = 0;
   uint64_t                       written_  = 0;
