@@ -114,27 +114,33 @@ for the empty entries.
 
 | Figure                                          | Large   | Small   | Target      | Met       | Make target              |
 |-------------------------------------------------|---------|---------|-------------|-----------|--------------------------|
-| Quads per clock into the shader interface       | 1.835   | 0.889   | 1.8 / 0.9   | yes / no  | `make measure`           |
-| Same with random depth order                    | 1.630   | 0.767   | reported    | -         | `make measure`           |
-| Same with shaders that discard                  | 1.841   | 0.891   | reported    | -         | `make measure`           |
-| Same with write responses after 200 clocks      | 1.385   | 0.732   | reported    | -         | `make measure`           |
-| Tile buffer hold after the end token, mean/max  | 157/187 | 144/194 | reported    | -         | `make measure`           |
-| Tags from request to retirement, mean/peak      | 191/220 | 94/119  | reported    | -         | `make measure`           |
-| Largest gap between tiles, seeds 1 to 4         | 11      | 2       | 24          | yes / yes | `make measure`           |
+| Quads per clock into the shader interface       | 1.838   | 0.891   | 1.8 / 0.9   | yes / no  | `make measure`           |
+| Same with random depth order                    | 1.632   | 0.767   | reported    | -         | `make measure`           |
+| Same with shaders that discard                  | 1.845   | 0.892   | reported    | -         | `make measure`           |
+| Same with write responses after 200 clocks      | 1.370   | 0.724   | reported    | -         | `make measure`           |
+| Tile buffer hold after the end token, mean/max  | 156/180 | 143/186 | reported    | -         | `make measure`           |
+| Tags from request to retirement, mean/peak      | 191/219 | 95/116  | reported    | -         | `make measure`           |
+| Largest gap between tiles, seeds 1 to 4         | 2       | 2       | 24          | yes / yes | `make measure`           |
 | Entries whose triangle covers no sample         | 1.96 %  | 3.08 %  | under 5 %   | yes / yes | `make measure`           |
 | Binner, triangles touching 1 tile               | 1.000   | 1.000   | 1 per clock | yes / yes | `make test-binner`       |
 | Binner, 2 side-by-side tiles                    | 1.000   | 1.000   | 1 per clock | yes / yes | `make test-binner`       |
 | Binner, 2 diagonal tiles                        | 1.000   | 1.000   | 1 per clock | yes / yes | `make test-binner`       |
 | Binner, 3 or 4 tiles                            | 0.501   | 0.501   | reported    | -         | `make test-binner`       |
-| Top-level binning rate (triangles per clock)    | 0.599   | 0.411   | reported    | -         | `make measure`           |
+| Top-level binning rate (triangles per clock)    | 0.599   | 0.410   | reported    | -         | `make measure`           |
 | List manager entries per clock (cache hits)     | 2.000   | 2.000   | 2           | yes / yes | `make test-list-manager` |
 
-The largest tile gap of the large build is 11 clocks on seed 1 and 2 on
-seeds 2 to 4, and that of the small build 2 on every seed (`tile_gap` in
+The largest tile gap is 2 clocks on every seed in both builds (`tile_gap` in
 `dv/tests/cases/measure.list`). The empty-entry share of the testbench's
 decoded lists equals the model's in both builds (77 of 3,925 and 140 of 4,550
 entries). The top-level binning rate is bounded by the AXI write port (a
 32-byte record and 4 bytes per entry), near 0.8 and 0.4 triangles per clock.
+
+The binner area change (syn/README.rst) left every list entry the same, but
+it shortened the binner by two clocks, and the later events of each run
+moved with it. Against the code before it, the quads-per-clock figures rose
+or stayed the same (by up to 0.004), those with slow write responses fell
+from 1.385 and 0.732, and the large build's tile gap on seed 1 fell from 11
+clocks. On seeds 2 to 5 the slow-write figures moved by -0.003 to +0.009.
 
 Synthesis figures exist per unit only (`make synth-unit`, before placement,
 slow corner). `make synth-large` now runs hierarchically, but on the shared
@@ -177,10 +183,10 @@ found during development. A failing top-level test stays in the suite in
 `dv/tests/cases/known_large.list` or `known_small.list`, which `make test`
 runs and reports without failing. Both lists are empty at present.
 
-1. The small build's shader-interface rate misses its target (0.889 against
-   0.9, 6,061 quads in 6,815 clocks). The lost clocks are mostly quads
+1. The small build's shader-interface rate misses its target (0.891 against
+   0.9, 6,061 quads in 6,801 clocks). The lost clocks are mostly quads
    waiting for a tile buffer, then clocks in which the rasterizer offers no
-   quad and the one end token of each tile. A buffer is held about 144
+   quad and the one end token of each tile. A buffer is held about 143
    clocks after its end token. Most of that is the shader latency of the
    tile's last quads, which can exceed 120 clocks because the shader model
    returns one due response per clock in random order, and about 15 clocks
@@ -201,8 +207,8 @@ runs and reports without failing. Both lists are empty at present.
    past 200 clocks near the end of a tile would still show as a gap.
 3. With random depth order the rate falls, as expected from early kills (a
    two-quad rasterizer is capped near 1.66 quads per clock at 15% kills).
-4. With write responses 200 clocks late the rate falls to 1.385 (large) and
-   0.732 (small) quads per clock. A tile row is only 4 beats in both builds,
+4. With write responses 200 clocks late the rate falls to 1.370 (large) and
+   0.724 (small) quads per clock. A tile row is only 4 beats in both builds,
    so 32 outstanding row bursts carry at most 128 beats per 200 clocks, below
    what a tile needs.
 5. The full design has not been synthesized, so 425 MHz is not shown for
@@ -224,7 +230,11 @@ runs and reports without failing. Both lists are empty at present.
    `hy_binner` went from 141,341 to 120,704 cells in the large build, with
    35 % fewer flops and 18 % less cell area, and its slack rose from 19.0 to
    504.9 ps (`make synth-unit`, syn/README.rst). Its 256-bit record is still
-   registered in fourteen places. The small build keeps its color tile
+   registered in fourteen places. The top-level binning figure fell from
+   0.411 to 0.410 in the small build, and by up to 0.002 on seeds 2 to 5 in
+   both builds, because it counts from the first to the last accepted
+   triangle and the shorter binner takes in two triangles fewer before the
+   write port holds it back. The small build keeps its color tile
    buffers in flops (98,304 bits), because sharing one RAM between buffers
    lowered its rate.
 7. The list manager proofs are bounded and run on a reduced unit (two sets
