@@ -126,7 +126,7 @@ for the empty entries.
 | Binner, 2 side-by-side tiles                    | 1.000   | 1.000   | 1 per clock | yes / yes | `make test-binner`       |
 | Binner, 2 diagonal tiles                        | 1.000   | 1.000   | 1 per clock | yes / yes | `make test-binner`       |
 | Binner, 3 or 4 tiles                            | 0.501   | 0.501   | reported    | -         | `make test-binner`       |
-| Top-level binning rate (triangles per clock)    | 0.599   | 0.411   | reported    | -         | `make measure`           |
+| Top-level binning rate (triangles per clock)    | 0.599   | 0.410   | reported    | -         | `make measure`           |
 | List manager entries per clock (cache hits)     | 2.000   | 2.000   | 2           | yes / yes | `make test-list-manager` |
 
 The largest tile gap of the large build is 1, 1, 2 and 2 clocks on seeds 1
@@ -137,6 +137,13 @@ response returned 233 clocks after its request, which held its tile's buffer
 decoded lists equals the model's in both builds (77 of 3,925 and 140 of 4,550
 entries). The top-level binning rate is bounded by the AXI write port (a
 32-byte record and 4 bytes per entry), near 0.8 and 0.4 triangles per clock.
+
+The binner area change (syn/README.rst) left every list entry the same, but
+it shortened the binner by two clocks, and the later events of each run
+moved with it. Against the code before it, the quads-per-clock figures rose
+or stayed the same (by up to 0.004), those with slow write responses fell
+from 1.385 and 0.732, and the large build's tile gap on seed 1 fell from 11
+clocks. On seeds 2 to 5 the slow-write figures moved by -0.003 to +0.009.
 
 Synthesis figures exist per unit only (`make synth-unit`, before placement,
 slow corner). `make synth-large` now runs hierarchically, but on the shared
@@ -231,7 +238,11 @@ runs and reports without failing. Both lists are empty at present.
    `hy_binner` went from 141,341 to 120,704 cells in the large build, with
    35 % fewer flops and 18 % less cell area, and its slack rose from 19.0 to
    504.9 ps (`make synth-unit`, syn/README.rst). Its 256-bit record is still
-   registered in fourteen places. The small build keeps its color tile
+   registered in fourteen places. The top-level binning figure fell from
+   0.411 to 0.410 in the small build, and by up to 0.002 on seeds 2 to 5 in
+   both builds, because it counts from the first to the last accepted
+   triangle and the shorter binner takes in two triangles fewer before the
+   write port holds it back. The small build keeps its color tile
    buffers in flops (98,304 bits), because sharing one RAM between buffers
    lowered its rate.
 7. The list manager proofs are bounded and run on a reduced unit (two sets
