@@ -216,14 +216,16 @@ runs and reports without failing. Both lists are empty at present.
    not been run.
 6. Little area has been removed. The small build's depth-stencil buffers
    now take 32 fakeregfile_64x64 instead of 144 half-used fakeregfile_32x46
-   (7,491 against 14,709 um2 of macro area), and the blend lane lost 49 % of
-   its flops and 7.1 % of its cell area (`make synth-unit`, syn/README.rst).
-   A rasterizer of 130,977 cells instead of 197,355 was measured and not
-   kept, because it missed timing by 126 ps before placement. `hy_blend` as
-   a whole (about 352,000 cells before) has no figure after the change, and
-   `hy_binner` (about 122,000) has not been reduced. The small build keeps
-   its color tile buffers in flops (98,304 bits), because sharing one RAM
-   between buffers lowered its rate.
+   (7,491 against 14,709 um2 of macro area). The blend lane lost 49 % of
+   its flops and 7.1 % of its cell area, and with the tile buffer write moved
+   from cycle 6 to cycle 3 the large build's `hy_blend` went from 379,127 to
+   368,954 cells and from 13,698 to 10,422 flops (`make synth-unit`,
+   syn/README.rst). A rasterizer of 130,977 cells instead of 197,355 was
+   measured and not kept, because it missed timing by 126 ps before
+   placement, and `hy_binner` (about 122,000) has not been reduced. The
+   small build keeps its color tile buffers in flops (98,304 bits, about
+   75,000 um2 of its `hy_blend`'s 97,700 um2 of cell area), because both ways
+   of sharing one RAM between buffers that were tried lowered its rate.
 7. The list manager proofs are bounded and run on a reduced unit (two sets
    of one way, three entries to a list chunk, two tiles and two groups each
    way). With general inputs they run to 12 clocks. Link writes and flushes
