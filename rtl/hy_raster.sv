@@ -70,6 +70,25 @@ module hy_raster
     end
   end
 
+  // The issue stage forms the sample depth offsets from the head triangle's
+  // gradients, so they are read from the next head slot a clock early. A
+  // slot written in the clock it becomes the head is taken from the input.
+  logic [SLOT_W-1:0] slot_rd_nxt;
+  logic [GRAD_W-1:0] head_grad_x_r;
+  logic [GRAD_W-1:0] head_grad_y_r;
+
+  assign slot_rd_nxt = slot_rd_r + SLOT_W'(slot_free);
+
+  always_ff @(posedge i_clk) begin
+    if (slot_take && slot_wr_r == slot_rd_nxt) begin
+      head_grad_x_r <= i_setup.grad_x;
+      head_grad_y_r <= i_setup.grad_y;
+    end else begin
+      head_grad_x_r <= table_r[slot_rd_nxt].grad_x;
+      head_grad_y_r <= table_r[slot_rd_nxt].grad_y;
+    end
+  end
+
   // ==========================================================================
   // Block walk and coarse test
   // ==========================================================================
@@ -167,6 +186,8 @@ module hy_raster
       .o_piece_ready(piece_ready),
       .i_piece      (piece),
       .i_head       (table_r[slot_rd_r]),
+      .i_head_grad_x(head_grad_x_r),
+      .i_head_grad_y(head_grad_y_r),
       .o_tri_free   (slot_free),
       .o_quad_valid (o_quad_valid),
       .i_quad_ready (i_quad_ready),
@@ -187,6 +208,13 @@ module hy_raster
     @(posedge i_clk) disable iff (!i_rst_n) SLOT_CNT_W'(slot_free) <= slot_count_r;
   endproperty
   assert property (p_slot_no_underflow);
+
+  property p_head_grad;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (slot_count_r != '0) |-> (head_grad_x_r == table_r[slot_rd_r].grad_x &&
+                                head_grad_y_r == table_r[slot_rd_r].grad_y);
+  endproperty
+  assert property (p_head_grad);
 `endif
 
 endmodule

@@ -15,6 +15,8 @@ module hy_raster_issue
     /* verilator lint_off UNUSEDSIGNAL */
     input  hy_setup_t               i_head,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic       [GRAD_W-1:0] i_head_grad_x,
+    input  logic       [GRAD_W-1:0] i_head_grad_y,
     output logic       [FREE_W-1:0] o_tri_free,
     output logic       [ LANES-1:0] o_quad_valid,
     input  logic                    i_quad_ready,
@@ -262,8 +264,8 @@ module hy_raster_issue
   assign s1_free = !s1_valid_r || out_adv;
 
   // Sample depth offsets 16 (Gx u + Gy v) from the quad corner, formed from
-  // the head triangle's gradients. Each is one sum of two constant products,
-  // which keeps the path from the slot read short.
+  // the head triangle's registered gradients. Each is one sum of two
+  // constant products.
   always_comb begin
     for (int p = 0; p < 4; p++) begin
       for (int s = 0; s < SAMPLES; s++) begin
@@ -271,8 +273,8 @@ module hy_raster_issue
         int v;
         u = 16 * (p % 2) + int'(SAMPLE_X[s]);
         v = 16 * (p / 2) + int'(SAMPLE_Y[s]);
-        z_offset[4*p+s] = (ZOFF_W'($signed(i_head.grad_x)) * ZOFF_W'(u) +
-                           ZOFF_W'($signed(i_head.grad_y)) * ZOFF_W'(v)) <<< 4;
+        z_offset[4*p+s] = (ZOFF_W'($signed(i_head_grad_x)) * ZOFF_W'(u) +
+                           ZOFF_W'($signed(i_head_grad_y)) * ZOFF_W'(v)) <<< 4;
       end
     end
   end
