@@ -2,9 +2,8 @@
 // hy_setup_mul.sv : three-stage signed multiplier
 // ============================================================================
 
-// Operands are cut into equal chunks of at most 16 bits, so every partial
-// product is at most a 17x17 signed multiply. Only the top chunk of each
-// operand carries the sign.
+// Operands are cut into 16-bit chunks, so every partial product is a 17x17
+// signed multiply. Only the top chunk of each operand carries the sign.
 module hy_setup_mul #(
     parameter  int A_W = 16,
     parameter  int B_W = 16,
@@ -17,25 +16,23 @@ module hy_setup_mul #(
     output logic signed [P_W-1:0] o_p
 );
 
-  localparam int MAX_CHUNK = 16;
-  localparam int NUM_A = (A_W + MAX_CHUNK - 1) / MAX_CHUNK;
-  localparam int NUM_B = (B_W + MAX_CHUNK - 1) / MAX_CHUNK;
-  localparam int CHUNK_A = (A_W + NUM_A - 1) / NUM_A;
-  localparam int CHUNK_B = (B_W + NUM_B - 1) / NUM_B;
-  localparam int PART_W = CHUNK_A + CHUNK_B + 2;
+  localparam int CHUNK = 16;
+  localparam int PART_W = 2 * CHUNK + 2;
+  localparam int NUM_A = (A_W + CHUNK - 1) / CHUNK;
+  localparam int NUM_B = (B_W + CHUNK - 1) / CHUNK;
 
   // --------------------------------------------------------------------------
   // Chunks
   // --------------------------------------------------------------------------
 
-  logic signed [CHUNK_A:0] chunk_a[NUM_A];
-  logic signed [CHUNK_B:0] chunk_b[NUM_B];
+  logic signed [CHUNK:0] chunk_a[NUM_A];
+  logic signed [CHUNK:0] chunk_b[NUM_B];
 
   always_comb begin
     for (int i = 0; i < NUM_A; i++) begin
-      for (int bit_index = 0; bit_index <= CHUNK_A; bit_index++) begin
-        if (CHUNK_A * i + bit_index < A_W && (bit_index < CHUNK_A || i == NUM_A - 1)) begin
-          chunk_a[i][bit_index] = i_a[CHUNK_A*i+bit_index];
+      for (int bit_index = 0; bit_index <= CHUNK; bit_index++) begin
+        if (CHUNK * i + bit_index < A_W && (bit_index < CHUNK || i == NUM_A - 1)) begin
+          chunk_a[i][bit_index] = i_a[CHUNK*i+bit_index];
         end else if (i == NUM_A - 1) begin
           chunk_a[i][bit_index] = i_a[A_W-1];
         end else begin
@@ -44,9 +41,9 @@ module hy_setup_mul #(
       end
     end
     for (int j = 0; j < NUM_B; j++) begin
-      for (int bit_index = 0; bit_index <= CHUNK_B; bit_index++) begin
-        if (CHUNK_B * j + bit_index < B_W && (bit_index < CHUNK_B || j == NUM_B - 1)) begin
-          chunk_b[j][bit_index] = i_b[CHUNK_B*j+bit_index];
+      for (int bit_index = 0; bit_index <= CHUNK; bit_index++) begin
+        if (CHUNK * j + bit_index < B_W && (bit_index < CHUNK || j == NUM_B - 1)) begin
+          chunk_b[j][bit_index] = i_b[CHUNK*j+bit_index];
         end else if (j == NUM_B - 1) begin
           chunk_b[j][bit_index] = i_b[B_W-1];
         end else begin
@@ -84,12 +81,12 @@ module hy_setup_mul #(
     for (int j = 0; j < NUM_B; j++) begin
       row_nxt[j] = '0;
       for (int i = 0; i < NUM_A; i++) begin
-        row_nxt[j] = row_nxt[j] + (P_W'(part_r[j][i]) <<< (CHUNK_A * i));
+        row_nxt[j] = row_nxt[j] + (P_W'(part_r[j][i]) <<< (CHUNK * i));
       end
     end
     sum_nxt = '0;
     for (int j = 0; j < NUM_B; j++) begin
-      sum_nxt = sum_nxt + (row_r[j] <<< (CHUNK_B * j));
+      sum_nxt = sum_nxt + (row_r[j] <<< (CHUNK * j));
     end
   end
 
