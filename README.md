@@ -218,10 +218,12 @@ runs and reports without failing. Both lists are empty at present.
    now take 32 fakeregfile_64x64 instead of 144 half-used fakeregfile_32x46
    (7,491 against 14,709 um2 of macro area), and the blend lane lost 49 % of
    its flops and 7.1 % of its cell area (`make synth-unit`, syn/README.rst).
-   A rasterizer of 130,977 cells instead of 197,355 was measured and not
-   kept, because it missed timing by 126 ps before placement. `hy_blend` as
-   a whole (about 352,000 cells before) has no figure after the change, and
-   `hy_binner` (about 122,000) has not been reduced. The small build keeps
+   The rasterizer now has 164,570 cells and 15,033 flops instead of 218,171
+   and 25,353, and setup 145,541 cells and 14,631 flops instead of 165,843
+   and 17,185. Both still meet timing before placement (`make synth-unit`,
+   syn/README.rst). `hy_blend` as a whole (about 352,000 cells before) has
+   no figure after the change, and `hy_binner` (about 122,000) has not been
+   reduced. The small build keeps
    its color tile buffers in flops (98,304 bits), because sharing one RAM
    between buffers lowered its rate.
 7. The list manager proofs are bounded and run on a reduced unit (two sets
