@@ -233,20 +233,21 @@ runs and reports without failing. Both lists are empty at present.
    (7,491 against 14,709 um2 of macro area). The blend lane lost 49 % of
    its flops and 7.1 % of its cell area, and with the tile buffer write moved
    from cycle 6 to cycle 3 the large build's `hy_blend` went from 379,127 to
-   368,954 cells and from 13,698 to 10,422 flops (`make synth-unit`,
-   syn/README.rst). `hy_binner` went from 141,341 to 120,704 cells in the
-   large build, with 35 % fewer flops and 18 % less cell area, and its slack
-   rose from 19.0 to 504.9 ps (`make synth-unit`, syn/README.rst). Its
-   256-bit record is still registered in fourteen places. The top-level
-   binning figure fell from 0.411 to 0.410 in the small build, and by up to
-   0.002 on seeds 2 to 5 in both builds, because it counts from the first to
-   the last accepted triangle and the shorter binner takes in two triangles
-   fewer before the write port holds it back. A rasterizer of 130,977 cells
-   instead of 197,355 was measured and not kept, because it missed timing by
-   126 ps before placement. The small build keeps its color tile buffers in
-   flops (98,304 bits, about 75,000 um2 of its `hy_blend`'s 97,700 um2 of
-   cell area), because both ways of sharing one RAM between buffers that
-   were tried lowered its rate.
+   368,954 cells and from 13,698 to 10,422 flops. The rasterizer now has
+   164,570 cells and 15,033 flops instead of 218,171 and 25,353, and setup
+   145,541 cells and 14,631 flops instead of 165,843 and 17,185. `hy_binner`
+   went from 141,341 to 120,704 cells in the large build, with 35 % fewer
+   flops and 18 % less cell area, and its slack rose from 19.0 to 504.9 ps.
+   All four still meet timing before placement (`make synth-unit`,
+   syn/README.rst). The binner's 256-bit record is still registered in
+   fourteen places. The top-level binning figure fell from 0.411 to 0.410 in
+   the small build, and by up to 0.002 on seeds 2 to 5 in both builds,
+   because it counts from the first to the last accepted triangle and the
+   shorter binner takes in two triangles fewer before the write port holds
+   it back. The small build keeps its color tile buffers in flops (98,304
+   bits, about 75,000 um2 of its `hy_blend`'s 97,700 um2 of cell area),
+   because both ways of sharing one RAM between buffers that were tried
+   lowered its rate.
 7. The list manager proofs are bounded and run on a reduced unit (two sets
    of one way, three entries to a list chunk, two tiles and two groups each
    way). With general inputs they run to 12 clocks. Link writes and flushes
