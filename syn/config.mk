@@ -44,11 +44,23 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 
 # Hierarchical synthesis, because a flat run of a whole build did not finish
-# mapping in 75 minutes. Modules above 2,000 NAND2 equivalents are kept and
-# mapped one at a time, and small queues and registers are folded into their
-# parents.
+# mapping in 75 minutes. Modules above HY_KEEP_SIZE NAND2 equivalents are kept
+# and mapped one at a time, and small queues and registers are folded into
+# their parents.
 export SYNTH_HIERARCHICAL      = 1
-export SYNTH_MINIMUM_KEEP_SIZE = 2000
+export SYNTH_MINIMUM_KEEP_SIZE = $(or $(HY_KEEP_SIZE),2000)
+
+# The top of a build is mapped with its units as black boxes, and the unit
+# netlists are joined to it afterwards
+export SYNTH_BLACKBOXES = $(HY_BLACKBOXES)
+
+# A joined netlist skips synthesis
+ifneq ($(HY_NETLIST),)
+export SYNTH_NETLIST_FILES = $(HY_NETLIST)
+endif
+
+# Time stamps in the Yosys log give the ABC time of every kept module
+export YOSYS_FLAGS = -v 3 -t
 
 # Synthesis refuses arrays past 4,096 bits, as the RAM wrappers assume.
 # HY_MEMORY_MAX_BITS raises the limit for an exploratory unit run only.

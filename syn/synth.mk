@@ -1,68 +1,139 @@
 # ============================================================================
-# synth.mk : synthesis and pre-placement timing in the OpenROAD flow
+# synth.mk : bottom-up synthesis and pre-placement timing
 # ============================================================================
 
 SYN_COMMA      := ,
 SYN_BUILD      := $(BUILD)/synth
 SYN_BUILDS     := large small
 SYN_CORES      := $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))
+SYN_JOBS       ?= 4
+SYN_KEEP_SIZE  ?= 2000
 SYN_UNIT_BUILD ?= large
-SYN_ALL_UNITS  := hy_control hy_axi_arbiter hy_binner hy_list_manager hy_tile_scheduler \
-                  hy_setup hy_raster hy_quad_order hy_depth_stencil hy_blend \
-                  hy_resolve_writeback
+SYN_TOP        := hy_tbr_top
 SYN_NOTE       := $(if $(HY_MEMORY_MAX_BITS),$(SYN_COMMA) array limit raised to $(HY_MEMORY_MAX_BITS) bits)
-SYN_UNITS      ?= $(foreach u,$(SYN_ALL_UNITS),$(if $(wildcard rtl/$(u).sv),$(u)))
 
-.PHONY: synth synth-units synth-unit $(addprefix synth-,$(SYN_BUILDS))
+# Units of hy_tbr_top, largest first so that the longest runs start first
+SYN_ALL_UNITS  := hy_blend hy_quad_order hy_raster hy_setup hy_depth_stencil hy_binner \
+                  hy_tile_scheduler hy_resolve_writeback hy_control hy_list_manager \
+                  hy_axi_arbiter
+SYN_UNITS      ?= $(SYN_ALL_UNITS)
+
+# Lines that every summary must contain
+SYN_SECTIONS   := "^Standard cells " "^Flops " "^RAM macros " "^Standard cell area " \
+                  "^Macro area " "^Worst setup slack  *-*[0-9]" "^Failing endpoints " \
+                  "Start point  *End point"
+
+.PHONY: synth synth-units synth-unit $(addprefix synth-,$(SYN_BUILDS)) \
+        $(addprefix synth-join-,$(SYN_BUILDS))
 
 # ----------------------------------------------------------------------------
 # Flow run
 # ----------------------------------------------------------------------------
 
-# $(1) top module, $(2) build, $(3) output folder. Synthesis always starts
-# from a clean folder, because the flow does not track changes to the
-# configuration.
+# $(1) top module, $(2) build, $(3) output folder, $(4) extra flow variables.
+# Synthesis always starts from a clean folder, because the flow does not
+# track changes to the configuration.
 SYN_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk BUILD=$(2) HY_TOP=$(1) \
-  WORK_HOME=$(CURDIR)/$(3)/flow NUM_CORES=$(SYN_CORES)
+  HY_KEEP_SIZE=$(SYN_KEEP_SIZE) WORK_HOME=$(CURDIR)/$(3)/flow $(4)
 
-syn_run = test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set" >&2; exit 1; }; \
-  rm -rf $(3) && mkdir -p $(3) && echo "synth: $(1) $(2) in $(3)" && \
-  { $(SYN_FLOW) synth > $(3)/synth.log 2>&1 || { tail -40 $(3)/synth.log; false; }; } && \
-  { $(SYN_FLOW) RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=hy_report \
+# The commit of the run, marked when the RTL or flow differ from it
+syn_commit = { git rev-parse --short HEAD; \
+  test -z "$$(git status --porcelain -- rtl syn/config.mk syn/constraints.sdc)" || echo "with local changes"; } | \
+  paste -sd ' ' > $(1)/commit.txt
+
+syn_check = for s in $(SYN_SECTIONS); do \
+  grep -q -e "$$s" $(1)/summary.txt || { echo "synth: $(1)/summary.txt lacks $$s" >&2; exit 1; }; \
+  done; test -s $(1)/units.txt || { echo "synth: no unit slacks in $(1)" >&2; exit 1; }
+
+syn_synth = test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set" >&2; exit 1; }; \
+  rm -rf $(3) && mkdir -p $(3) && echo "synth: $(1) $(2) in $(3)" && $(call syn_commit,$(3)) && \
+  { $(SYN_FLOW) $(4) synth > $(3)/synth.log 2>&1 || { tail -40 $(3)/synth.log; false; }; }
+
+syn_report = { $(SYN_FLOW) $(4) RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=hy_report \
       HY_REPORT_DIR=$(CURDIR)/$(3) HY_LABEL="$(1) $(2)$(SYN_NOTE)" run > $(3)/report.log 2>&1 || \
       { tail -40 $(3)/report.log; false; }; } && \
-  { test -s $(3)/summary.txt || { echo "synth: no summary for $(1) $(2)" >&2; false; }; }
+  { $(call syn_check,$(3)); }
+
+# A unit or top run keeps its statistics and a netlist flattened to one
+# module, so that no two unit netlists define the same module in the join
+syn_keep = cp $(3)/flow/reports/asap7/$(1)_$(2)/base/synth_stat.txt $(3)/ && \
+  TMPDIR=/tmp $(YOSYS) -q -l $(3)/flatten.log -p \
+    "read_verilog $(3)/flow/results/asap7/$(1)_$(2)/base/1_2_yosys.v; hierarchy -top $(1); \
+     setattr -mod -unset keep_hierarchy; flatten; write_verilog -noattr $(3)/netlist.v"
+
+syn_part = $(call syn_synth,$(1),$(2),$(3),NUM_CORES=1) && $(call syn_keep,$(1),$(2),$(3)) && \
+  $(call syn_report,$(1),$(2),$(3),NUM_CORES=1)
+
+# ----------------------------------------------------------------------------
+# Parts of a build
+# ----------------------------------------------------------------------------
+
+define syn_part_rules
+syn-part-$(1)-$(2):
+	@$$(call syn_part,$(2),$(1),$(SYN_BUILD)/$(1)/unit/$(2))
+
+endef
+
+$(foreach b,$(SYN_BUILDS),$(foreach u,$(SYN_ALL_UNITS),$(eval $(call syn_part_rules,$(b),$(u)))))
+
+$(addprefix syn-part-top-,$(SYN_BUILDS)): syn-part-top-%:
+	@$(call syn_synth,$(SYN_TOP),$*,$(SYN_BUILD)/$*/top,NUM_CORES=1 HY_BLACKBOXES="$(SYN_ALL_UNITS)") && \
+	  $(call syn_keep,$(SYN_TOP),$*,$(SYN_BUILD)/$*/top)
+
+# ----------------------------------------------------------------------------
+# Join
+# ----------------------------------------------------------------------------
+
+# The top and unit netlists are linked in Yosys against every library cell,
+# which fails on any missing netlist or module and on any port that does not
+# match, and the joined netlist is then timed whole.
+$(addprefix synth-join-,$(SYN_BUILDS)): synth-join-%:
+	@set -e; join=$(SYN_BUILD)/$*/join; rm -rf $$join; mkdir -p $$join; \
+	files="$(SYN_BUILD)/$*/top/netlist.v $(foreach u,$(SYN_ALL_UNITS),$(SYN_BUILD)/$*/unit/$(u)/netlist.v)"; \
+	for f in $$files; do test -s $$f || { echo "synth: missing netlist $$f" >&2; exit 1; }; done; \
+	libs=$$($(call SYN_FLOW,$(SYN_TOP),$*,$$join) print-LIB_FILES | sed -n 's/^LIB_FILES: //p'); \
+	test -n "$$libs" || { echo "synth: no library list from the flow" >&2; exit 1; }; \
+	HY_JOIN_LIBS="$$libs" HY_JOIN_FILES="$$files" HY_JOIN_OUT=$$join/joined.v \
+	  TMPDIR=/tmp $(YOSYS) -q -e "Resizing cell port" -l $$join/join.log -c syn/join.tcl; \
+	full="NUM_CORES=$(SYN_CORES) HY_NETLIST=$(CURDIR)/$$join/joined.v"; \
+	$(call syn_synth,$(SYN_TOP),$*,$(SYN_BUILD)/$*/full,$$full); \
+	$(call syn_report,$(SYN_TOP),$*,$(SYN_BUILD)/$*/full,$$full); \
+	{ echo; echo "Netlist                        Commit"; \
+	  for p in top $(addprefix unit/,$(SYN_ALL_UNITS)); do \
+	    printf "%-30s %s\n" "$${p#unit/}" "$$(cat $(SYN_BUILD)/$*/$$p/commit.txt)"; done; } \
+	  >> $(SYN_BUILD)/$*/full/summary.txt; \
+	n=$$(cat $(SYN_BUILD)/$*/top/commit.txt $(foreach u,$(SYN_ALL_UNITS),$(SYN_BUILD)/$*/unit/$(u)/commit.txt) | sort -u | wc -l); \
+	test $$n -eq 1 || echo "synth: the netlists of the $* build come from $$n different commits" >&2
 
 # ----------------------------------------------------------------------------
 # Full design
 # ----------------------------------------------------------------------------
 
-# The builds run one after the other to keep within the shared machine
+# Every part of both builds runs SYN_JOBS at a time, then the joins run one
+# after the other. A failed part stops nothing else, and its join fails.
 synth:
-	@$(foreach b,$(SYN_BUILDS),( $(call syn_run,hy_tbr_top,$(b),$(SYN_BUILD)/$(b)) ) && ) true
-	@for b in $(SYN_BUILDS); do echo; cat $(SYN_BUILD)/$$b/summary.txt; done
+	@$(MAKE) --no-print-directory -k -j$(SYN_JOBS) \
+	  $(foreach b,$(SYN_BUILDS),$(addprefix syn-part-$(b)-,$(SYN_ALL_UNITS)) syn-part-top-$(b)) || true
+	@$(MAKE) --no-print-directory -k $(addprefix synth-join-,$(SYN_BUILDS))
+	@for b in $(SYN_BUILDS); do echo; cat $(SYN_BUILD)/$$b/full/summary.txt; done
 
 $(addprefix synth-,$(SYN_BUILDS)): synth-%:
-	@$(call syn_run,hy_tbr_top,$*,$(SYN_BUILD)/$*)
-	@cat $(SYN_BUILD)/$*/summary.txt
+	@$(MAKE) --no-print-directory -k -j$(SYN_JOBS) \
+	  $(addprefix syn-part-$*-,$(SYN_ALL_UNITS)) syn-part-top-$* || true
+	@$(MAKE) --no-print-directory synth-join-$*
+	@cat $(SYN_BUILD)/$*/full/summary.txt
 
 # ----------------------------------------------------------------------------
 # Single units
 # ----------------------------------------------------------------------------
 
+# Any module can be run alone. A unit of hy_tbr_top run this way replaces its
+# netlist in the next join.
 synth-unit:
 	@test -n "$(UNIT)" || { echo "synth-unit: set UNIT" >&2; exit 1; }
-	@$(call syn_run,$(UNIT),$(SYN_UNIT_BUILD),$(SYN_BUILD)/unit/$(UNIT)_$(SYN_UNIT_BUILD))
-	@cat $(SYN_BUILD)/unit/$(UNIT)_$(SYN_UNIT_BUILD)/summary.txt
+	@$(call syn_part,$(UNIT),$(SYN_UNIT_BUILD),$(SYN_BUILD)/$(SYN_UNIT_BUILD)/unit/$(UNIT))
+	@cat $(SYN_BUILD)/$(SYN_UNIT_BUILD)/unit/$(UNIT)/summary.txt
 
-# Every unit is tried, and the target fails at the end if any of them did
 synth-units:
-	@echo "synth-units: $(SYN_UNITS)"
-	@failed=""; \
-	$(foreach u,$(SYN_UNITS),( $(call syn_run,$(u),$(SYN_UNIT_BUILD),$(SYN_BUILD)/unit/$(u)_$(SYN_UNIT_BUILD)) ) || failed="$$failed $(u)";) \
-	for u in $(SYN_UNITS); do \
-	  f=$(SYN_BUILD)/unit/$${u}_$(SYN_UNIT_BUILD)/summary.txt; \
-	  if [ -s $$f ]; then echo; head -16 $$f; fi; \
-	done; \
-	if [ -n "$$failed" ]; then echo "synth-units: failed:$$failed" >&2; exit 1; fi
+	@$(MAKE) --no-print-directory -k -j$(SYN_JOBS) $(addprefix syn-part-$(SYN_UNIT_BUILD)-,$(SYN_UNITS))
