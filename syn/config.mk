@@ -59,9 +59,6 @@ ifneq ($(HY_NETLIST),)
 export SYNTH_NETLIST_FILES = $(HY_NETLIST)
 endif
 
-# Time stamps in the Yosys log give the ABC time of every kept module
-export YOSYS_FLAGS = -v 3 -t
-
 # Synthesis refuses arrays past 4,096 bits, as the RAM wrappers assume.
 # HY_MEMORY_MAX_BITS raises the limit for an exploratory unit run only.
 export SYNTH_MEMORY_MAX_BITS = $(or $(HY_MEMORY_MAX_BITS),4096)

@@ -37,6 +37,11 @@ SYN_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk BUILD=$(2) HY_TOP=$(1) \
   HY_KEEP_SIZE=$(SYN_KEEP_SIZE) WORK_HOME=$(CURDIR)/$(3)/flow $(4)
 
+# Seconds from the start on every line of the synthesis log, which time the
+# ABC run of each kept module. The Yosys time stamp option is not used,
+# because the flow parses Yosys output that it would change.
+SYN_STAMP = perl -MTime::HiRes=time -ne 'BEGIN { $$| = 1; $$t0 = time } printf "[%8.1f] %s", time - $$t0, $$_'
+
 # The commit of the run, marked when the RTL or flow differ from it
 syn_commit = { git rev-parse --short HEAD; \
   test -z "$$(git status --porcelain -- rtl syn/config.mk syn/constraints.sdc)" || echo "with local changes"; } | \
@@ -48,7 +53,8 @@ syn_check = for s in $(SYN_SECTIONS); do \
 
 syn_synth = test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set" >&2; exit 1; }; \
   rm -rf $(3) && mkdir -p $(3) && echo "synth: $(1) $(2) in $(3)" && $(call syn_commit,$(3)) && \
-  { $(SYN_FLOW) $(4) synth > $(3)/synth.log 2>&1 || { tail -40 $(3)/synth.log; false; }; }
+  { ( set -o pipefail; $(SYN_FLOW) $(4) synth 2>&1 | $(SYN_STAMP) > $(3)/synth.log ) || \
+    { tail -40 $(3)/synth.log; false; }; }
 
 syn_report = { $(SYN_FLOW) $(4) RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=hy_report \
       HY_REPORT_DIR=$(CURDIR)/$(3) HY_LABEL="$(1) $(2)$(SYN_NOTE)" run > $(3)/report.log 2>&1 || \
