@@ -33,7 +33,9 @@ SYN_SECTIONS   := "^Standard cells " "^Flops " "^RAM macros " "^Standard cell ar
 # $(1) top module, $(2) build, $(3) output folder, $(4) extra flow variables.
 # Synthesis always starts from a clean folder, because the flow does not
 # track changes to the configuration.
-SYN_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+# The flow runs serially, because its rule for the Yosys netlist and SDC has two
+# targets, which a parallel make satisfies by running synthesis twice at once.
+SYN_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -j1 -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk BUILD=$(2) HY_TOP=$(1) \
   HY_KEEP_SIZE=$(SYN_KEEP_SIZE) WORK_HOME=$(CURDIR)/$(3)/flow $(4)
 
