@@ -111,8 +111,10 @@ $(addprefix synth-join-,$(SYN_BUILDS)): synth-join-%:
 	  for p in top $(addprefix unit/,$(SYN_ALL_UNITS)); do \
 	    printf "%-30s %s\n" "$${p#unit/}" "$$(cat $(SYN_BUILD)/$*/$$p/commit.txt)"; done; } \
 	  >> $(SYN_BUILD)/$*/full/summary.txt; \
-	n=$$(cat $(SYN_BUILD)/$*/top/commit.txt $(foreach u,$(SYN_ALL_UNITS),$(SYN_BUILD)/$*/unit/$(u)/commit.txt) | sort -u | wc -l); \
-	test $$n -eq 1 || echo "synth: the netlists of the $* build come from $$n different commits" >&2
+	n=$$(cat $(SYN_BUILD)/$*/top/commit.txt $(foreach u,$(SYN_ALL_UNITS),$(SYN_BUILD)/$*/unit/$(u)/commit.txt) | \
+	  while read c rest; do echo $$(git rev-parse $$c:rtl $$c:syn/config.mk $$c:syn/constraints.sdc) "$$rest"; done | \
+	  sort -u | wc -l); \
+	test $$n -eq 1 || echo "synth: the netlists of the $* build come from $$n different sources" >&2
 
 # ----------------------------------------------------------------------------
 # Full design
