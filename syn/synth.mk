@@ -85,8 +85,10 @@ endef
 
 $(foreach b,$(SYN_BUILDS),$(foreach u,$(SYN_ALL_UNITS),$(eval $(call syn_part_rules,$(b),$(u)))))
 
+# The top is mapped flat, because the size estimate that decides which
+# modules are kept has no cost for a black box and stops on one
 $(addprefix syn-part-top-,$(SYN_BUILDS)): syn-part-top-%:
-	@$(call syn_synth,$(SYN_TOP),$*,$(SYN_BUILD)/$*/top,NUM_CORES=1 HY_BLACKBOXES="$(SYN_ALL_UNITS)") && \
+	@$(call syn_synth,$(SYN_TOP),$*,$(SYN_BUILD)/$*/top,NUM_CORES=1 SYNTH_HIERARCHICAL=0 HY_BLACKBOXES="$(SYN_ALL_UNITS)") && \
 	  $(call syn_keep,$(SYN_TOP),$*,$(SYN_BUILD)/$*/top)
 
 # ----------------------------------------------------------------------------
