@@ -55,7 +55,7 @@ syn_check = for s in $(SYN_SECTIONS); do \
 
 syn_synth = test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set" >&2; exit 1; }; \
   rm -rf $(3) && mkdir -p $(3) && echo "synth: $(1) $(2) in $(3)" && $(call syn_commit,$(3)) && \
-  { ( set -o pipefail; $(SYN_FLOW) $(4) synth 2>&1 | $(SYN_STAMP) > $(3)/synth.log ) || \
+  { ( set -o pipefail; $(SYN_FLOW) $(4) $(or $(5),synth) 2>&1 | $(SYN_STAMP) > $(3)/synth.log ) || \
     { tail -40 $(3)/synth.log; false; }; }
 
 syn_report = { $(SYN_FLOW) $(4) RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=hy_report \
@@ -64,10 +64,14 @@ syn_report = { $(SYN_FLOW) $(4) RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME
   { $(call syn_check,$(3)); }
 
 # A unit or top run keeps its statistics and a netlist flattened to one
-# module, so that no two unit netlists define the same module in the join
+# module, so that no two unit netlists define the same module in the join.
+# The front end gives a black box the local parameters of its unit, which the
+# units do not have as parameters, so they are removed from the top netlist.
 syn_keep = cp $(3)/flow/reports/asap7/$(1)_$(2)/base/synth_stat.txt $(3)/ && \
+  perl -0pe 's/^(\s*hy_\w+) \#\(\n(?:\s*\.\w+\(.*\),?\n)*\s*\) /$$1 /gm' \
+    $(3)/flow/results/asap7/$(1)_$(2)/base/1_2_yosys.v > $(3)/mapped.v && \
   TMPDIR=/tmp $(YOSYS) -q -l $(3)/flatten.log -p \
-    "read_verilog $(3)/flow/results/asap7/$(1)_$(2)/base/1_2_yosys.v; hierarchy -top $(1); \
+    "read_verilog $(3)/mapped.v; hierarchy -top $(1); \
      setattr -mod -unset keep_hierarchy; flatten; write_verilog -noattr $(3)/netlist.v"
 
 syn_part = $(call syn_synth,$(1),$(2),$(3),NUM_CORES=1) && $(call syn_keep,$(1),$(2),$(3)) && \
@@ -88,7 +92,8 @@ $(foreach b,$(SYN_BUILDS),$(foreach u,$(SYN_ALL_UNITS),$(eval $(call syn_part_ru
 # The top is mapped flat, because the size estimate that decides which
 # modules are kept has no cost for a black box and stops on one
 $(addprefix syn-part-top-,$(SYN_BUILDS)): syn-part-top-%:
-	@$(call syn_synth,$(SYN_TOP),$*,$(SYN_BUILD)/$*/top,NUM_CORES=1 SYNTH_HIERARCHICAL=0 HY_BLACKBOXES="$(SYN_ALL_UNITS)") && \
+	@$(call syn_synth,$(SYN_TOP),$*,$(SYN_BUILD)/$*/top,NUM_CORES=1 SYNTH_HIERARCHICAL=0 \
+	  HY_BLACKBOXES="$(SYN_ALL_UNITS)",$(CURDIR)/$(SYN_BUILD)/$*/top/flow/results/asap7/$(SYN_TOP)_$*/base/1_2_yosys.v) && \
 	  $(call syn_keep,$(SYN_TOP),$*,$(SYN_BUILD)/$*/top)
 
 # ----------------------------------------------------------------------------
