@@ -136,12 +136,17 @@ decoded lists equals the model's in both builds (77 of 3,925 and 140 of 4,550
 entries). The top-level binning rate is bounded by the AXI write port (a
 32-byte record and 4 bytes per entry), near 0.8 and 0.4 triangles per clock.
 
-Synthesis figures exist per unit only (`make synth-unit`, before placement,
-slow corner). `make synth-large` now runs hierarchically, but on the shared
-machine it was stopped in ABC mapping after 127 minutes, and
-`make synth-small` was not started, so neither build has a cell count, area
-or worst slack. The unit figures and what is out of date are in
-[syn/README.rst](syn/README.rst).
+Synthesis runs bottom-up: `make synth-large` and `make synth-small` map
+every unit of the build as its own run, four at a time, and the top with the
+units as black boxes, then join the netlists and time the design whole
+(before placement, slow corner). Neither build has a full-design cell count,
+area or worst slack yet. In the large build, nine units and the top were
+mapped on the shared machine, but `hy_quad_order` and `hy_list_manager`
+were still in ABC, so the join was not run, and the small build was not
+run. Of
+the large build's unit runs, one path misses (`hy_tile_scheduler`, -194.1 ps
+at its chain error output, through a net that placement buffers). The unit
+figures are in [syn/README.rst](syn/README.rst).
 
 The formal proofs, measured by `make formal`, are listed in the following
 table. Their input restrictions and reach are given in the verification
@@ -205,15 +210,14 @@ runs and reports without failing. Both lists are empty at present.
    0.732 (small) quads per clock. A tile row is only 4 beats in both builds,
    so 32 outstanding row bursts carry at most 128 beats per 200 clocks, below
    what a tile needs.
-5. The full design has not been synthesized, so 425 MHz is not shown for
-   either build. `make synth-large`, run hierarchically, passed the array
-   check after 46 minutes and the flop mapping after 110, with about a third
-   of a core on a shared machine, and was stopped in ABC mapping after
-   127 minutes. `make synth-small` was not started, because only one
-   full build runs at a time. A unit run of `hy_quad_order` spent over an
-   hour in ABC on its link table alone. Only unit figures exist, several of
-   them from before the latest changes (syn/README.rst), and `make pnr` has
-   not been run.
+5. The full design has not been timed, so 425 MHz is not shown for either
+   build. `make synth-large` now maps each unit as its own run and joins
+   them. On the shared machine it mapped nine of the eleven units and the
+   top, but ABC had spent about 100 minutes on the link table of
+   `hy_quad_order` and was still mapping it and `hy_list_manager`, so the
+   join was not run, and `make synth-small` was not run. In the unit runs, `hy_tile_scheduler` misses by 194.1 ps at
+   `o_chain_err`, through an unbuffered net between two of its kept
+   modules, and `hy_binner` passes by 19.0 ps. `make pnr` has not been run.
 6. Little area has been removed. The small build's depth-stencil buffers
    now take 32 fakeregfile_64x64 instead of 144 half-used fakeregfile_32x46
    (7,491 against 14,709 um2 of macro area), and the blend lane lost 49 % of
