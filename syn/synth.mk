@@ -30,11 +30,11 @@ SYN_SECTIONS   := "^Standard cells " "^Flops " "^RAM macros " "^Standard cell ar
 # Flow run
 # ----------------------------------------------------------------------------
 
-# $(1) top module, $(2) build, $(3) output folder, $(4) extra flow variables.
-# Synthesis always starts from a clean folder, because the flow does not
-# track changes to the configuration.
-# The flow runs serially, because its rule for the Yosys netlist and SDC has two
-# targets, which a parallel make satisfies by running synthesis twice at once.
+# $(1) top module, $(2) build, $(3) output folder, $(4) extra flow variables,
+# $(5) flow target. Synthesis always starts from a clean folder, because the
+# flow does not track changes to the configuration. The flow runs serially,
+# because its rule for the Yosys netlist and SDC has two targets, which a
+# parallel make satisfies by running synthesis twice at once.
 SYN_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -j1 -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk BUILD=$(2) HY_TOP=$(1) \
   HY_KEEP_SIZE=$(SYN_KEEP_SIZE) WORK_HOME=$(CURDIR)/$(3)/flow $(4)
@@ -44,7 +44,7 @@ SYN_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -j1 -C $(FLOW_HOME) \
 # because the flow parses Yosys output that it would change.
 SYN_STAMP = perl -MTime::HiRes=time -ne 'BEGIN { $$| = 1; $$t0 = time } printf "[%8.1f] %s", time - $$t0, $$_'
 
-# The commit of the run, marked when the RTL or flow differ from it
+# The commit of the run, marked when the RTL or configuration differ from it
 syn_commit = { git rev-parse --short HEAD; \
   test -z "$$(git status --porcelain -- rtl syn/config.mk syn/constraints.sdc)" || echo "with local changes"; } | \
   paste -sd ' ' > $(1)/commit.txt
