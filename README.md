@@ -140,10 +140,9 @@ Synthesis runs bottom-up: `make synth-large` and `make synth-small` map
 every unit of the build as its own run, four at a time, and the top with the
 units as black boxes, then join the netlists and time the design whole
 (before placement, slow corner). Neither build has a full-design cell count,
-area or worst slack yet. In the large build, nine units and the top were
-mapped on the shared machine, but `hy_quad_order` and `hy_list_manager`
-were still in ABC, so the join was not run, and the small build was not
-run. Of
+area or worst slack yet. In the large build, ten units and the top were
+mapped on the shared machine, but `hy_list_manager` was still in ABC, so
+the join was not run, and the small build was not run. Of
 the large build's unit runs, one path misses (`hy_tile_scheduler`, -194.1 ps
 at its chain error output, through a net that placement buffers). The unit
 figures are in [syn/README.rst](syn/README.rst).
@@ -212,10 +211,10 @@ runs and reports without failing. Both lists are empty at present.
    what a tile needs.
 5. The full design has not been timed, so 425 MHz is not shown for either
    build. `make synth-large` now maps each unit as its own run and joins
-   them. On the shared machine it mapped nine of the eleven units and the
-   top, but ABC had spent about 100 minutes on the link table of
-   `hy_quad_order` and was still mapping it and `hy_list_manager`, so the
-   join was not run, and `make synth-small` was not run. In the unit runs, `hy_tile_scheduler` misses by 194.1 ps at
+   them. On the shared machine it mapped ten of the eleven units and the
+   top (the link table of `hy_quad_order` alone took 99 minutes in ABC), but
+   `hy_list_manager` was still in ABC, so the join was not run, and
+   `make synth-small` was not run. In the unit runs, `hy_tile_scheduler` misses by 194.1 ps at
    `o_chain_err`, through an unbuffered net between two of its kept
    modules, and `hy_binner` passes by 19.0 ps. `make pnr` has not been run.
 6. Little area has been removed. The small build's depth-stencil buffers
