@@ -142,9 +142,10 @@ units as black boxes, then join the netlists and time the design whole
 (before placement, slow corner). Neither build has a full-design cell count,
 area or worst slack yet. In the large build, ten units and the top were
 mapped on the shared machine, but `hy_list_manager` was still in ABC, so
-the join was not run, and the small build was not run. Of
-the large build's unit runs, one path misses (`hy_tile_scheduler`, -194.1 ps
-at its chain error output, through a net that placement buffers). The unit
+the join was not run, and the small build was not run. In
+the large build's unit runs, `hy_quad_order` misses by 643.7 ps on 721
+endpoints (its per-block counts) and `hy_tile_scheduler` by 194.1 ps (its
+chain error output, through a net that placement buffers). The unit
 figures are in [syn/README.rst](syn/README.rst).
 
 The formal proofs, measured by `make formal`, are listed in the following
@@ -214,8 +215,10 @@ runs and reports without failing. Both lists are empty at present.
    them. On the shared machine it mapped ten of the eleven units and the
    top (the link table of `hy_quad_order` alone took 99 minutes in ABC), but
    `hy_list_manager` was still in ABC, so the join was not run, and
-   `make synth-small` was not run. In the unit runs, `hy_tile_scheduler` misses by 194.1 ps at
-   `o_chain_err`, through an unbuffered net between two of its kept
+   run. In the unit runs, `hy_quad_order` misses by 643.7 ps in its
+   per-block counts, `hy_tile_scheduler` by 194.1 ps at `o_chain_err`
+   through an unbuffered net between two of its kept modules, and
+   `hy_binner` passes by 19.0 ps., through an unbuffered net between two of its kept
    modules, and `hy_binner` passes by 19.0 ps. `make pnr` has not been run.
 6. Little area has been removed. The small build's depth-stencil buffers
    now take 32 fakeregfile_64x64 instead of 144 half-used fakeregfile_32x46
