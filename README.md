@@ -141,8 +141,8 @@ every unit of the build as its own run, four at a time, and the top with the
 units as black boxes, then join the netlists and time the design whole
 (before placement, slow corner). Neither build has a full-design cell count,
 area or worst slack yet. In the large build, ten units and the top were
-mapped on the shared machine, but `hy_list_manager` was still in ABC, so
-the join was not run, and the small build was not run. In
+mapped on the shared machine, but `hy_list_manager` was stopped in ABC for
+lack of time, so the join was not run, and the small build was not run. In
 the large build's unit runs, `hy_quad_order` misses by 643.7 ps on 721
 endpoints (its per-block counts) and `hy_tile_scheduler` by 194.1 ps (its
 chain error output, through a net that placement buffers). The unit
@@ -214,7 +214,8 @@ runs and reports without failing. Both lists are empty at present.
    build. `make synth-large` now maps each unit as its own run and joins
    them. On the shared machine it mapped ten of the eleven units and the
    top (the link table of `hy_quad_order` alone took 99 minutes in ABC), but
-   `hy_list_manager` was still in ABC, so the join was not run, and
+   `hy_list_manager` was stopped in ABC for lack of time, so the join was
+   not run, and
    run. In the unit runs, `hy_quad_order` misses by 643.7 ps in its
    per-block counts, `hy_tile_scheduler` by 194.1 ps at `o_chain_err`
    through an unbuffered net between two of its kept modules, and
