@@ -52,6 +52,7 @@ module hy_quad_order
 
   localparam int RELEASES = 2 * LANES;
   localparam int COUNT_W = TAG_W + 1;
+  localparam int EVENT_W = $clog2(RELEASES + 1);
 
   // ==========================================================================
   // Reservation
@@ -179,7 +180,7 @@ module hy_quad_order
   // next tile on that buffer waits for the last of them to retire
   logic [     TAGS-1:0][BUF_W-1:0] tag_buf_r;
   logic [TILE_BUFS-1:0]            ended_r;
-  logic [     TAGS-1:0]            ended_tags;
+  logic [     TAGS-1:0]            ended_tags_r;
 
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < LANES; l++) begin
@@ -202,9 +203,16 @@ module hy_quad_order
     end
   end
 
-  always_comb begin
-    for (int t = 0; t < TAGS; t++) begin
-      ended_tags[t] = ended_r[tag_buf_r[t]];
+  // The flag per tag is registered, one clock after its tile's end, so that
+  // the wide buffer-flag fanout stays out of the picker's path. It orders
+  // ready quads only and never makes a quad ready.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ended_tags_r <= '0;
+    end else begin
+      for (int t = 0; t < TAGS; t++) begin
+        ended_tags_r[t] <= ended_r[tag_buf_r[t]];
+      end
     end
   end
 
@@ -216,7 +224,7 @@ module hy_quad_order
       .i_rsp_valid     (rsp_ok),
       .i_rsp           (i_shd_rsp),
       .i_ready_tags    (returned_r & ~waiting),
-      .i_first_tags    (returned_r & ~waiting & ended_tags),
+      .i_first_tags    (returned_r & ~waiting & ended_tags_r),
       .o_pick_valid    (pick_valid),
       .o_pick_tag      (pick_tag),
       .o_ready_valid   (o_ready_valid),
@@ -236,19 +244,33 @@ module hy_quad_order
   logic [TILE_BUFS-1:0][BLOCKS-1:0][COUNT_W-1:0] block_count_nxt;
   logic [TILE_BUFS-1:0][BLOCKS-1:0][COUNT_W-1:0] late_count_nxt;
 
+  // Each block sums its own events, so the update is one small add per
+  // block instead of a chain of indexed steps through every count
   always_comb begin
-    block_count_nxt = block_count_r;
-    late_count_nxt  = late_count_r;
-    for (int l = 0; l < LANES; l++) begin
-      if (up_valid[l]) begin
-        block_count_nxt[up_buf[l]][up_block[l]] += 1'b1;
-        late_count_nxt[up_buf[l]][up_block[l]] += COUNT_W'(up_late[l]);
-      end
-    end
-    for (int r = 0; r < RELEASES; r++) begin
-      if (down_valid[r]) begin
-        block_count_nxt[down_buf[r]][down_block[r]] -= 1'b1;
-        late_count_nxt[down_buf[r]][down_block[r]] -= COUNT_W'(down_late[r]);
+    for (int b = 0; b < TILE_BUFS; b++) begin
+      for (int k = 0; k < BLOCKS; k++) begin
+        logic [EVENT_W-1:0] ups;
+        logic [EVENT_W-1:0] late_ups;
+        logic [EVENT_W-1:0] downs;
+        logic [EVENT_W-1:0] late_downs;
+        ups        = '0;
+        late_ups   = '0;
+        downs      = '0;
+        late_downs = '0;
+        for (int l = 0; l < LANES; l++) begin
+          if (up_valid[l] && up_buf[l] == BUF_W'(b) && up_block[l] == BLOCK_IDX_W'(k)) begin
+            ups += EVENT_W'(1);
+            late_ups += EVENT_W'(up_late[l]);
+          end
+        end
+        for (int r = 0; r < RELEASES; r++) begin
+          if (down_valid[r] && down_buf[r] == BUF_W'(b) && down_block[r] == BLOCK_IDX_W'(k)) begin
+            downs += EVENT_W'(1);
+            late_downs += EVENT_W'(down_late[r]);
+          end
+        end
+        block_count_nxt[b][k] = block_count_r[b][k] + COUNT_W'(ups) - COUNT_W'(downs);
+        late_count_nxt[b][k]  = late_count_r[b][k] + COUNT_W'(late_ups) - COUNT_W'(late_downs);
       end
     end
   end
