@@ -34,7 +34,7 @@ Build small_build() {
   b.tile_px   = 16;
   b.lanes     = 1;
   b.tags      = 128;
-  b.tile_bufs = 3;
+  b.tile_bufs = 4;
   b.axi_bytes = 16;
   b.max_rt    = 4096;
   return b;
