@@ -47,6 +47,15 @@ module hy_blend
   localparam int BANK_AW = QUAD_IDX_W - 2;
   localparam int PIXEL_W = SAMPLES * 32;
 
+  // The small build keeps one bank and pixel of every buffer in one RAM, at
+  // word {buffer, row}, because a bank of one buffer is too shallow for a macro
+  localparam int MACRO_MIN_WORDS = 32;
+  localparam bit SHARED = (BANK_DEPTH < MACRO_MIN_WORDS);
+  localparam int GROUPS = SHARED ? BANKS : TILE_BUFS * BANKS;
+  localparam int GROUP_W = $clog2(GROUPS);
+  localparam int RAM_DEPTH = SHARED ? TILE_BUFS * BANK_DEPTH : BANK_DEPTH;
+  localparam int RAM_AW = SHARED ? BUF_W + BANK_AW : BANK_AW;
+
   typedef logic [PIXELS-1:0][PIXEL_W-1:0] quad_word_t;
 
   // Quad index {qy, qx} to bank {qy[0], qx[0]} and the row inside the bank
@@ -72,6 +81,27 @@ module hy_blend
     return {qy, qx + QUAD_W'(j)};
   endfunction
 
+  // RAM group of a buffer bank and the word of a row in it
+  function automatic logic [GROUP_W-1:0] group_of(logic [BUF_W-1:0] buf_id, logic [1:0] bank);
+    if (SHARED) begin
+      return GROUP_W'(bank);
+    end
+    return GROUP_W'(int'(buf_id) * BANKS + int'(bank));
+  endfunction
+
+  function automatic logic [RAM_AW-1:0] word_of(logic [BUF_W-1:0] buf_id, logic [BANK_AW-1:0] row);
+    if (SHARED) begin
+      return RAM_AW'({buf_id, row});
+    end
+    return RAM_AW'(row);
+  endfunction
+
+  // Two accesses meet when they use one RAM group
+  function automatic logic same_group(logic [BUF_W-1:0] buf_a, logic [1:0] bank_a,
+                                      logic [BUF_W-1:0] buf_b, logic [1:0] bank_b);
+    return (bank_a == bank_b) && (SHARED || buf_a == buf_b);
+  endfunction
+
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
@@ -91,6 +121,7 @@ module hy_blend
   logic        [SIDE_WAIT_W-1:0]                 side_wait_r;
   logic                                          blend_fire;
   logic        [      LANES-1:0]                 lane_fire;
+  logic        [      LANES-1:0]                 lane_rd;
   logic        [    MEMBERS-1:0][           1:0] side_rd_bank;
   logic        [    MEMBERS-1:0]                 side_rd_conflict;
   logic        [    MEMBERS-1:0]                 side_rd_fire;
@@ -107,6 +138,34 @@ module hy_blend
   assign blend_fire    = i_blend_valid[0] && o_blend_ready;
   assign lane_fire     = blend_fire ? i_blend_valid : '0;
 
+  // Destination need
+  logic [TILE_BUFS-1:0][QUADS_PER_TILE-1:0][PIXELS-1:0] clear_r;
+  logic [LANES-1:0] lane_needs_dst;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      logic               blend_en;
+      logic [        3:0] mask;
+      logic [ PIXELS-1:0] clear;
+      logic [SAMPLES-1:0] cov;
+      blend_en          = i_state_table[i_blend[l].state].blend_en;
+      mask              = i_state_table[i_blend[l].state].color_mask;
+      clear             = clear_r[i_blend[l].buf_id][quad_index(i_blend[l].qx, i_blend[l].qy)];
+      lane_needs_dst[l] = 1'b0;
+      for (int p = 0; p < PIXELS; p++) begin
+        cov = i_blend[l].cov[SAMPLES*p+:SAMPLES];
+        if (cov != '0 && !clear[p] && (blend_en || mask != 4'hF || cov != '1)) begin
+          lane_needs_dst[l] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // With shared RAMs the lane reads only for a quad that needs its
+  // destination, which leaves the read port to the resolve on most clocks.
+  // A quad that does not read takes no data from the RAM.
+  assign lane_rd = SHARED ? (lane_fire & lane_needs_dst) : lane_fire;
+
   always_comb begin
     for (int j = 0; j < MEMBERS; j++) begin
       side_rd_bank[j] = bank_of(member_of(i_col_rd_addr.quad, i_col_rd_square, j));
@@ -118,16 +177,25 @@ module hy_blend
     side_wr_conflict = 1'b0;
     for (int l = 0; l < LANES; l++) begin
       for (int j = 0; j < MEMBERS; j++) begin
-        if (lane_fire[l] && i_blend[l].buf_id == i_col_rd_addr.buf_id && quad_bank(
-                i_blend[l].qx, i_blend[l].qy
-            ) == side_rd_bank[j]) begin
+        if (lane_rd[l] && same_group(
+                i_blend[l].buf_id,
+                quad_bank(
+                    i_blend[l].qx, i_blend[l].qy
+                ),
+                i_col_rd_addr.buf_id,
+                side_rd_bank[j]
+            )) begin
           side_rd_conflict[j] = 1'b1;
         end
       end
-      if (lane_wr_valid[l] && lane_wr_buf[l] == i_col_wr_addr.buf_id && bank_of(
-              lane_wr_quad[l]
-          ) == bank_of(
-              i_col_wr_addr.quad
+      if (lane_wr_valid[l] && same_group(
+              lane_wr_buf[l],
+              bank_of(
+                  lane_wr_quad[l]
+              ),
+              i_col_wr_addr.buf_id,
+              bank_of(
+                  i_col_wr_addr.quad)
           )) begin
         side_wr_conflict = 1'b1;
       end
@@ -156,8 +224,6 @@ module hy_blend
   // Clear flags, one per pixel
   // ==========================================================================
 
-  logic [TILE_BUFS-1:0][QUADS_PER_TILE-1:0][PIXELS-1:0] clear_r;
-
   // Every tile start sets the flags. A reload then writes every quad, which
   // clears them again.
   always_ff @(posedge i_clk) begin
@@ -183,76 +249,67 @@ module hy_blend
   // Tile buffer RAMs
   // ==========================================================================
 
-  logic       [TILE_BUFS-1:0][BANKS-1:0]              rd_en;
-  logic       [TILE_BUFS-1:0][BANKS-1:0][BANK_AW-1:0] rd_row;
-  quad_word_t [TILE_BUFS-1:0][BANKS-1:0]              rd_data;
-  logic       [TILE_BUFS-1:0][BANKS-1:0][ PIXELS-1:0] wr_en;
-  logic       [TILE_BUFS-1:0][BANKS-1:0][BANK_AW-1:0] wr_row;
-  quad_word_t [TILE_BUFS-1:0][BANKS-1:0]              wr_data;
+  logic       [GROUPS-1:0]             rd_en;
+  logic       [GROUPS-1:0][RAM_AW-1:0] rd_addr;
+  quad_word_t [GROUPS-1:0]             rd_data;
+  logic       [GROUPS-1:0][PIXELS-1:0] wr_en;
+  logic       [GROUPS-1:0][RAM_AW-1:0] wr_addr;
+  quad_word_t [GROUPS-1:0]             wr_data;
 
   always_comb begin
     rd_en   = '0;
-    rd_row  = '0;
+    rd_addr = '0;
     wr_en   = '0;
-    wr_row  = '0;
+    wr_addr = '0;
     wr_data = '0;
-    for (int b = 0; b < TILE_BUFS; b++) begin
-      for (int k = 0; k < BANKS; k++) begin
 
-        // Reads
-        for (int j = 0; j < MEMBERS; j++) begin
-          if (side_rd_fire[j] && i_col_rd_addr.buf_id == BUF_W'(b) && side_rd_bank[j] == 2'(k))
-          begin
-            rd_en[b][k]  = 1'b1;
-            rd_row[b][k] = row_of(member_of(i_col_rd_addr.quad, i_col_rd_square, j));
-          end
-        end
-        for (int l = 0; l < LANES; l++) begin
-          if (lane_fire[l] && i_blend[l].buf_id == BUF_W'(b) && quad_bank(
-                  i_blend[l].qx, i_blend[l].qy
-              ) == 2'(k)) begin
-            rd_en[b][k]  = 1'b1;
-            rd_row[b][k] = row_of(quad_index(i_blend[l].qx, i_blend[l].qy));
-          end
-        end
+    // Reads
+    for (int j = 0; j < MEMBERS; j++) begin
+      if (side_rd_fire[j]) begin
+        rd_en[group_of(i_col_rd_addr.buf_id, side_rd_bank[j])] = 1'b1;
+        rd_addr[group_of(i_col_rd_addr.buf_id, side_rd_bank[j])] = word_of(
+            i_col_rd_addr.buf_id, row_of(member_of(i_col_rd_addr.quad, i_col_rd_square, j)));
+      end
+    end
+    for (int l = 0; l < LANES; l++) begin
+      if (lane_rd[l]) begin
+        rd_en[group_of(i_blend[l].buf_id, quad_bank(i_blend[l].qx, i_blend[l].qy))] = 1'b1;
+        rd_addr[group_of(i_blend[l].buf_id, quad_bank(i_blend[l].qx, i_blend[l].qy))] =
+            word_of(i_blend[l].buf_id, row_of(quad_index(i_blend[l].qx, i_blend[l].qy)));
+      end
+    end
 
-        // Writes
-        if (side_wr_fire && i_col_wr_addr.buf_id == BUF_W'(b) && bank_of(
-                i_col_wr_addr.quad
-            ) == 2'(k)) begin
-          wr_en[b][k]   = '1;
-          wr_row[b][k]  = row_of(i_col_wr_addr.quad);
-          wr_data[b][k] = i_col_wr_data;
-        end
-        for (int l = 0; l < LANES; l++) begin
-          if (lane_wr_valid[l] && lane_wr_buf[l] == BUF_W'(b) && bank_of(
-                  lane_wr_quad[l]
-              ) == 2'(k)) begin
-            wr_en[b][k]   = lane_wr_pixels[l];
-            wr_row[b][k]  = row_of(lane_wr_quad[l]);
-            wr_data[b][k] = lane_wr_data[l];
-          end
-        end
+    // Writes
+    if (side_wr_fire) begin
+      wr_en[group_of(i_col_wr_addr.buf_id, bank_of(i_col_wr_addr.quad))] = '1;
+      wr_addr[group_of(i_col_wr_addr.buf_id, bank_of(i_col_wr_addr.quad))] =
+          word_of(i_col_wr_addr.buf_id, row_of(i_col_wr_addr.quad));
+      wr_data[group_of(i_col_wr_addr.buf_id, bank_of(i_col_wr_addr.quad))] = i_col_wr_data;
+    end
+    for (int l = 0; l < LANES; l++) begin
+      if (lane_wr_valid[l]) begin
+        wr_en[group_of(lane_wr_buf[l], bank_of(lane_wr_quad[l]))] = lane_wr_pixels[l];
+        wr_addr[group_of(lane_wr_buf[l], bank_of(lane_wr_quad[l]))] =
+            word_of(lane_wr_buf[l], row_of(lane_wr_quad[l]));
+        wr_data[group_of(lane_wr_buf[l], bank_of(lane_wr_quad[l]))] = lane_wr_data[l];
       end
     end
   end
 
-  for (genvar gb = 0; gb < TILE_BUFS; gb++) begin : g_buf
-    for (genvar gk = 0; gk < BANKS; gk++) begin : g_bank
-      for (genvar gp = 0; gp < PIXELS; gp++) begin : g_pixel
-        hy_ram_1r1w #(
-            .WIDTH(PIXEL_W),
-            .DEPTH(BANK_DEPTH)
-        ) u_ram (
-            .i_clk    (i_clk),
-            .i_rd_en  (rd_en[gb][gk]),
-            .i_rd_addr(rd_row[gb][gk]),
-            .o_rd_data(rd_data[gb][gk][gp]),
-            .i_wr_en  (wr_en[gb][gk][gp]),
-            .i_wr_addr(wr_row[gb][gk]),
-            .i_wr_data(wr_data[gb][gk][gp])
-        );
-      end
+  for (genvar gg = 0; gg < GROUPS; gg++) begin : g_group
+    for (genvar gp = 0; gp < PIXELS; gp++) begin : g_pixel
+      hy_ram_1r1w #(
+          .WIDTH(PIXEL_W),
+          .DEPTH(RAM_DEPTH)
+      ) u_ram (
+          .i_clk    (i_clk),
+          .i_rd_en  (rd_en[gg]),
+          .i_rd_addr(rd_addr[gg]),
+          .o_rd_data(rd_data[gg][gp]),
+          .i_wr_en  (wr_en[gg][gp]),
+          .i_wr_addr(wr_addr[gg]),
+          .i_wr_data(wr_data[gg][gp])
+      );
     end
   end
 
@@ -298,8 +355,13 @@ module hy_blend
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      lane_dst[l] = fill_clear(rd_data[lane_sel_buf_r[l]][lane_sel_bank_r[l]], lane_clear_r[l],
-                               i_desc.clear_color);
+      lane_dst[l] = fill_clear(
+        rd_data[group_of(
+          lane_sel_buf_r[l], lane_sel_bank_r[l]
+        )],
+        lane_clear_r[l],
+        i_desc.clear_color
+      );
     end
   end
 
@@ -316,8 +378,13 @@ module hy_blend
   always_ff @(posedge i_clk) begin
     for (int j = 0; j < MEMBERS; j++) begin
       if (side_rd_pend_r[j]) begin
-        o_col_rd_data[j] <= fill_clear(rd_data[side_sel_buf_r][side_sel_bank_r[j]], side_clear_r[j],
-                                       i_desc.clear_color);
+        o_col_rd_data[j] <= fill_clear(
+            rd_data[group_of(
+                side_sel_buf_r, side_sel_bank_r[j]
+            )],
+            side_clear_r[j],
+            i_desc.clear_color
+        );
       end
     end
   end
@@ -403,29 +470,21 @@ module hy_blend
     end
   end
 
-  logic [TILE_BUFS-1:0][BANKS-1:0][2:0] rd_users;
-  logic [TILE_BUFS-1:0][BANKS-1:0][2:0] wr_users;
+  logic [GROUPS-1:0][2:0] rd_users;
+  logic [GROUPS-1:0][2:0] wr_users;
 
   always_comb begin
     rd_users = '0;
     wr_users = '0;
-    for (int b = 0; b < TILE_BUFS; b++) begin
-      for (int k = 0; k < BANKS; k++) begin
-        for (int j = 0; j < MEMBERS; j++) begin
-          rd_users[b][k] += 3'(side_rd_fire[j] && i_col_rd_addr.buf_id == BUF_W'(b)
-                               && side_rd_bank[j] == 2'(k));
-        end
-        wr_users[b][k] = 3'(side_wr_fire && i_col_wr_addr.buf_id == BUF_W'(b) &&
-                            bank_of(i_col_wr_addr.quad) == 2'(k));
-        for (int l = 0; l < LANES; l++) begin
-          rd_users[b][k] += 3'(lane_fire[l] && i_blend[l].buf_id == BUF_W'(b) && quad_bank(
-              i_blend[l].qx, i_blend[l].qy
-          ) == 2'(k));
-          wr_users[b][k] += 3'(lane_wr_valid[l] && lane_wr_buf[l] == BUF_W'(b) && bank_of(
-              lane_wr_quad[l]
-          ) == 2'(k));
-        end
-      end
+    for (int j = 0; j < MEMBERS; j++) begin
+      rd_users[group_of(i_col_rd_addr.buf_id, side_rd_bank[j])] += 3'(side_rd_fire[j]);
+    end
+    wr_users[group_of(i_col_wr_addr.buf_id, bank_of(i_col_wr_addr.quad))] += 3'(side_wr_fire);
+    for (int l = 0; l < LANES; l++) begin
+      rd_users[group_of(
+          i_blend[l].buf_id, quad_bank(i_blend[l].qx, i_blend[l].qy)
+      )] += 3'(lane_rd[l]);
+      wr_users[group_of(lane_wr_buf[l], bank_of(lane_wr_quad[l]))] += 3'(lane_wr_valid[l]);
     end
   end
 
@@ -435,11 +494,9 @@ module hy_blend
   always_comb begin
     one_reader_per_bank = 1'b1;
     one_writer_per_bank = 1'b1;
-    for (int b = 0; b < TILE_BUFS; b++) begin
-      for (int k = 0; k < BANKS; k++) begin
-        if (rd_users[b][k] > 3'd1) one_reader_per_bank = 1'b0;
-        if (wr_users[b][k] > 3'd1) one_writer_per_bank = 1'b0;
-      end
+    for (int g = 0; g < GROUPS; g++) begin
+      if (rd_users[g] > 3'd1) one_reader_per_bank = 1'b0;
+      if (wr_users[g] > 3'd1) one_writer_per_bank = 1'b0;
     end
   end
 

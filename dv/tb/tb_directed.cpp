@@ -143,7 +143,9 @@ bool directed_box_gaps(TestContext& test) {
 // every response until the tile's last quad has been requested and then
 // returns them in request order, so the quads blend in one burst that spans
 // the tile's end token and the resolve of the lower half, and a resolve
-// square waits on bank 0 for as long as the burst lasts.
+// square waits on bank 0 for as long as the burst lasts. A quad on a cleared
+// pixel need not read its destination, so when the tile holds more than one
+// layer the first layer is returned at once and only later layers burst.
 bool directed_side_read_wait(TestContext& test) {
   Harness&      harness = test.harness;
   const int     T       = build().tile_px;
@@ -152,7 +154,9 @@ bool directed_side_read_wait(TestContext& test) {
   frame.states[1]       = over_state();
 
   // Layers of distinct pixels, so most quads of the burst are independent
-  int count = 0;
+  const int layer = (T / 2 / 4) * (T / 4) * 4;
+  const int early = layer < quads ? layer : 0;
+  int       count = 0;
   while (count < quads) {
     for (int y = 0; y < T / 2 && count < quads; y += 4) {
       for (int x = 0; x < T && count < quads; x += 4) {
@@ -185,7 +189,9 @@ bool directed_side_read_wait(TestContext& test) {
     lane.observe  = [&](int, const ShaderRequest& request, uint64_t) { order[request.tag] = requested++; };
     lane.returned = [&](int, const ShaderRequest&, uint64_t) { returned++; };
     lane.release  = [&](int, const ShaderRequest& request, uint64_t since, uint64_t now) {
-      return (requested >= expected && order[request.tag] < returned + lanes) || now - since > 5000;
+      const uint64_t position = order[request.tag];
+      if (position < static_cast<uint64_t>(early)) return position < returned + lanes;
+      return (requested >= expected && position < returned + lanes) || now - since > 5000;
     };
   }
 
