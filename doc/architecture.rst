@@ -140,9 +140,10 @@ with its model checks in the quad ordering document.
 Tile buffers
 ============
 
-The large build has two tile buffers and the small build three, because a
+The large build has two tile buffers and the small build four, because a
 16x16 tile renders in less time than one shader latency plus the resolve of
-the tile before it. Each buffer holds per-sample D24S8 and color in four quad
+the tile before it, and the shader responses of a tile's last quads often
+come later than the latency's upper bound. Each buffer holds per-sample D24S8 and color in four quad
 banks. A tile is cleared by setting per-quad clear flags. A tile claims its
 buffer with its first beat into the early test, quad or end token, so a tile
 with no quad is still cleared or reloaded before it is read out.
@@ -152,15 +153,21 @@ it covers and the RAM wrapper writes whole words, so every color bank is
 split into one RAM per pixel, while a depth-stencil bank is one RAM written
 as whole quads. In the large build every bank of every buffer has RAMs of its
 own, 64 quads deep. In the small build a bank of one buffer is 16 quads, half
-of the shallowest macro. The three buffers then share one depth-stencil RAM
+of the shallowest macro. The four buffers then share one depth-stencil RAM
 per bank, and a quad of buffer ``b`` at bank row ``r`` is kept in word
 ``16b + r``. A store read takes the RAM first, then the late test, then the
 early test, and a reload write waits for a clock in which no test writes the
 RAM. Because a test writes a fixed number of clocks after its read, two test
-writes never meet in one RAM. The small build's color banks stay in flops,
-one array per buffer, bank and pixel, because a shared color RAM would make
-the resolve of one buffer wait for the blending of another. The measured
-cost is given in "Hylia-TBR Synthesis", section 4.5.
+writes never meet in one RAM.
+
+The small build's color banks are shared in the same way, with one RAM per
+bank and pixel holding that pixel of every buffer at word ``16b + r``. The
+blend lane reads a quad's destination only when the quad needs it, that is,
+when a covered pixel is not cleared and is blended, has a channel masked or
+has a sample uncovered. A resolve read of a bank waits while the lane reads
+that bank, and a reload write waits while the lane writes it. A resolve
+read refused for eight clocks in a row holds the lane for one clock. The
+measured cost is given in "Hylia-TBR Synthesis", section 4.5.
 
 Resolve and writeback
 =====================

@@ -97,7 +97,11 @@ The findings of the first review are listed in the following table.
    * - DR-11
      - Two tile buffers cannot hide a 16x16 tile's drain in the small build.
      - High
-     - Three tile buffers in the small build, claimed at the first quad.
+     - Four tile buffers in the small build, claimed at the first quad. With
+       three, the throughput case gave 0.899 quads per clock, because quads
+       waited about 440 clocks in all for a free buffer, which the shader
+       responses of a tile's last quads held about 137 clocks after the
+       tile's end. Four give 0.954 (``make measure``).
      - make measure (tile_gap, throughput)
    * - DR-12
      - Walking every sub-block is too slow for small triangles.

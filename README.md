@@ -114,13 +114,13 @@ for the empty entries.
 
 | Figure                                          | Large   | Small   | Target      | Met       | Make target              |
 |-------------------------------------------------|---------|---------|-------------|-----------|--------------------------|
-| Quads per clock into the shader interface       | 1.851   | 0.8995  | 1.8 / 0.9   | yes / no  | `make measure`           |
-| Same with random depth order                    | 1.638   | 0.774   | reported    | -         | `make measure`           |
-| Same with shaders that discard                  | 1.839   | 0.894   | reported    | -         | `make measure`           |
-| Same with write responses after 200 clocks      | 1.374   | 0.732   | reported    | -         | `make measure`           |
-| Tile buffer hold after the tile's end, mean/max | 153/182 | 137/162 | reported    | -         | `make measure`           |
-| Tags from request to retirement, mean/peak      | 187/218 | 92/110  | reported    | -         | `make measure`           |
-| Largest gap between tiles, seeds 1 to 4         | 2       | 21      | 24          | yes / yes | `make measure`           |
+| Quads per clock into the shader interface       | 1.853   | 0.954   | 1.8 / 0.9   | yes / yes | `make measure`           |
+| Same with random depth order                    | 1.643   | 0.793   | reported    | -         | `make measure`           |
+| Same with shaders that discard                  | 1.839   | 0.947   | reported    | -         | `make measure`           |
+| Same with write responses after 200 clocks      | 1.372   | 0.739   | reported    | -         | `make measure`           |
+| Tile buffer hold after the tile's end, mean/max | 152/173 | 140/180 | reported    | -         | `make measure`           |
+| Tags from request to retirement, mean/peak      | 181/205 | 95/112  | reported    | -         | `make measure`           |
+| Largest gap between tiles, seeds 1 to 4         | 13      | 1       | 24          | yes / yes | `make measure`           |
 | Entries whose triangle covers no sample         | 1.96 %  | 3.08 %  | under 5 %   | yes / yes | `make measure`           |
 | Binner, triangles touching 1 tile               | 1.000   | 1.000   | 1 per clock | yes / yes | `make test-binner`       |
 | Binner, 2 side-by-side tiles                    | 1.000   | 1.000   | 1 per clock | yes / yes | `make test-binner`       |
@@ -129,11 +129,9 @@ for the empty entries.
 | Top-level binning rate (triangles per clock)    | 0.599   | 0.410   | reported    | -         | `make measure`           |
 | List manager entries per clock (cache hits)     | 2.000   | 2.000   | 2           | yes / yes | `make test-list-manager` |
 
-The largest tile gap of the large build is 1, 1, 2 and 2 clocks on seeds 1
-to 4, and that of the small build 1, 21, 4 and 1 (`tile_gap` in
-`dv/tests/cases/measure.list`). The 21 clocks of seed 2 come from one shader
-response returned 233 clocks after its request, which held its tile's buffer
-261 clocks after the tile's end. The empty-entry share of the testbench's
+The largest tile gap of the large build is 13, 2, 2 and 1 clocks on seeds 1
+to 4, and that of the small build 1 on every seed (`tile_gap` in
+`dv/tests/cases/measure.list`). The empty-entry share of the testbench's
 decoded lists equals the model's in both builds (77 of 3,925 and 140 of 4,550
 entries). The top-level binning rate is bounded by the AXI write port (a
 32-byte record and 4 bytes per entry), near 0.8 and 0.4 triangles per clock.
@@ -186,32 +184,22 @@ found during development. A failing top-level test stays in the suite in
 `dv/tests/cases/known_large.list` or `known_small.list`, which `make test`
 runs and reports without failing. Both lists are empty at present.
 
-1. The small build's shader-interface rate misses its target by 4 clocks
-   (0.8995 against 0.9, 6,061 quads in 6,738 clocks where 6,734 are
-   needed). Counted per clock at the input of quad ordering, 442 clocks are
-   lost to quads waiting for a tile buffer, 204 to clocks in which the
-   rasterizer offers no quad (mostly while it evaluates blocks that hold no
-   quad), 23 to end tokens that could not ride on a quad beat and 8 to a full
-   depth pipeline. A buffer is held about 137 clocks after its tile's end.
-   Most of that is the shader latency of the tile's last quads, which exceeds
-   120 clocks when several responses fall due together, because the shader
-   model returns one due response per clock in random order. The rest is at
-   least 11 clocks from response to retirement and the resolve of the last
-   block. The end carried on the tile's last quad beat, the bypass of the
-   late pipeline, the block count lowered at retirement and a resolve that
-   starts in the clock its block becomes free raised the rate from 0.889.
-   Run by hand on seeds 1 to 10, the throughput case of `make measure` gives
-   0.874 to 0.937, 0.911 on average, against 0.876 to 0.930 and 0.901
-   before. A fourth tile buffer in the small build gave 0.950 on seed 1 in a
-   trial copy. It was not adopted, because it adds a color buffer of 32,768
-   bits of flops (its depth and stencil fit the unused quarter of the shared
-   RAMs). Releasing a tile buffer block by block has not been tried.
+1. The small build's shader-interface rate depends on a fourth tile buffer.
+   With three it missed its target (0.899 quads per clock, 6,061 quads in
+   6,743 clocks), because quads waited about 440 clocks in all for a free
+   buffer. With four it is 0.954 (6,356 clocks, `make measure`), and the
+   throughput case run by hand on seeds 1 to 10 gives 0.954 to 0.985. A
+   buffer is still held about 140 clocks after its tile's end, mostly by the
+   shader latency of the tile's last quads, which exceeds 120 clocks when
+   several responses fall due together, because the shader model returns one
+   due response per clock in random order. Releasing a tile buffer block by
+   block has not been tried.
 2. The tile gap is met on the four measured seeds, but a tile still waits
-   for the buffer of the tile two before it (three in the small build), and
+   for the buffer of the tile two before it (four in the small build), and
    that buffer waits for the tile's slowest quad. A shader response delayed
    far past 200 clocks near the end of a tile shows as a gap. On seed 2 of
-   the small build one response came 233 clocks after its request and the
-   gap was 21 clocks. Such delays grow with the request rate, because the
+   the small build with three buffers, one response came 233 clocks after
+   its request and the gap was 21 clocks. Such delays grow with the request rate, because the
    shader model serves due responses in random order.
 3. With random depth order the rate falls, as expected from early kills (a
    two-quad rasterizer is capped near 1.66 quads per clock at 15% kills).
@@ -242,9 +230,11 @@ runs and reports without failing. Both lists are empty at present.
    0.411 to 0.410 in the small build, and by up to 0.002 on seeds 2 to 5 in
    both builds, because it counts from the first to the last accepted
    triangle and the shorter binner takes in two triangles fewer before the
-   write port holds it back. The small build keeps its color tile
-   buffers in flops (98,304 bits), because sharing one RAM between buffers
-   lowered its rate.
+   write port holds it back. The small build's four color tile buffers
+   share 16 RAMs of 64 x 128 bits (32 fakeregfile_64x64) in place of the
+   98,304 bits of flops that held three buffers, and its four depth-stencil
+   buffers fill the 32 fakeregfile_64x64 that held three. `hy_blend` has no
+   synthesis figure after this change.
 7. The list manager proofs are bounded and run on a reduced unit (two sets
    of one way, three entries to a list chunk, two tiles and two groups each
    way). With general inputs they run to 12 clocks. Link writes and flushes
