@@ -83,17 +83,11 @@ module hy_blend
 
   // RAM group of a buffer bank and the word of a row in it
   function automatic logic [GROUP_W-1:0] group_of(logic [BUF_W-1:0] buf_id, logic [1:0] bank);
-    if (SHARED) begin
-      return GROUP_W'(bank);
-    end
-    return GROUP_W'(int'(buf_id) * BANKS + int'(bank));
+    return GROUP_W'(bank_ram(SHARED, int'(buf_id), int'(bank)));
   endfunction
 
   function automatic logic [RAM_AW-1:0] word_of(logic [BUF_W-1:0] buf_id, logic [BANK_AW-1:0] row);
-    if (SHARED) begin
-      return RAM_AW'({buf_id, row});
-    end
-    return RAM_AW'(row);
+    return RAM_AW'(bank_word(SHARED, buf_id, row));
   endfunction
 
   // Two accesses meet when they use one RAM group

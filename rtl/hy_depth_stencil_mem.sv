@@ -48,17 +48,11 @@ module hy_depth_stencil_mem
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [RAM_W-1:0] ram_of(int buf_id, int bank);
-    if (SHARED) begin
-      return RAM_W'(bank);
-    end
-    return RAM_W'(buf_id * BANKS + bank);
+    return RAM_W'(bank_ram(SHARED, buf_id, bank));
   endfunction
 
   function automatic logic [RAM_AW-1:0] word_of(logic [BUF_W-1:0] buf_id, logic [ROW_W-1:0] row);
-    if (SHARED) begin
-      return RAM_AW'({buf_id, row});
-    end
-    return RAM_AW'(row);
+    return RAM_AW'(bank_word(SHARED, buf_id, row));
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -457,6 +457,17 @@ package hy_pkg;
   function automatic logic [1:0] quad_bank(logic [QUAD_W-1:0] qx, logic [QUAD_W-1:0] qy);
     return {qy[0], qx[0]};
   endfunction
+
+  // Tile buffer RAM of a quad bank, and the word of a bank row in it. A shared
+  // RAM holds that bank of every buffer, at word {buffer, row}.
+  function automatic int bank_ram(bit shared, int buf_id, int bank);
+    return shared ? bank : buf_id * 4 + bank;
+  endfunction
+
+  function automatic logic [BUF_W+QUAD_IDX_W-3:0] bank_word(bit shared, logic [BUF_W-1:0] buf_id,
+                                                            logic [QUAD_IDX_W-3:0] row);
+    return shared ? {buf_id, row} : {BUF_W'(0), row};
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
