@@ -13,7 +13,7 @@ package hy_pkg;
   localparam int TILE_PX = 16;
   localparam int LANES = 1;
   localparam int TAGS = 128;
-  localparam int TILE_BUFS = 3;
+  localparam int TILE_BUFS = 4;
   localparam int AXI_DW = 128;
   localparam int MAX_RT_PX = 4096;
 `else
@@ -456,6 +456,17 @@ package hy_pkg;
   // Quad bank, by quad x and y parity
   function automatic logic [1:0] quad_bank(logic [QUAD_W-1:0] qx, logic [QUAD_W-1:0] qy);
     return {qy[0], qx[0]};
+  endfunction
+
+  // Tile buffer RAM of a quad bank, and the word of a bank row in it. A shared
+  // RAM holds that bank of every buffer, at word {buffer, row}.
+  function automatic int bank_ram(bit shared, int buf_id, int bank);
+    return shared ? bank : buf_id * 4 + bank;
+  endfunction
+
+  function automatic logic [BUF_W+QUAD_IDX_W-3:0] bank_word(bit shared, logic [BUF_W-1:0] buf_id,
+                                                            logic [QUAD_IDX_W-3:0] row);
+    return shared ? {buf_id, row} : {BUF_W'(0), row};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
