@@ -38,7 +38,7 @@ middle of a frame, the block renders what it has, spills, and resumes.
 | Samples per pixel        | 4 (rotated grid)     | 4 (rotated grid)     |
 | Quads per clock          | 2                    | 1                    |
 | Quads in flight          | 256                  | 128                  |
-| Tile buffers             | 2                    | 3                    |
+| Tile buffers             | 2                    | 4                    |
 | AXI4 data width          | 256 bits             | 128 bits             |
 | Maximum render target    | 8192x8192            | 4096x4096            |
 
@@ -99,9 +99,10 @@ The same stages run one after another with
 File lists are `rtl/hy_large.f` and `rtl/hy_small.f`. `.ci/run` runs the
 same stages on a clean clone as one parallel make (`make -j -k ci`), in which
 builds, cases, proofs and mutant rows share the job count and the longest
-cases start first. On this 8-core machine, otherwise idle, with an empty
-HOME, it passed in 20 minutes 55 seconds of wall time (152 minutes of
-processor time).
+cases start first. On an 8-core machine with an empty HOME, while two
+single-threaded synthesis runs used two of its cores, it passed in 32
+minutes of wall time (177 minutes of processor time). On the same machine
+otherwise idle, an earlier version passed in 21 minutes.
 
 ## Measured results
 
@@ -116,10 +117,10 @@ for the empty entries.
 |-------------------------------------------------|---------|---------|-------------|-----------|--------------------------|
 | Quads per clock into the shader interface       | 1.853   | 0.954   | 1.8 / 0.9   | yes / yes | `make measure`           |
 | Same with random depth order                    | 1.643   | 0.793   | reported    | -         | `make measure`           |
-| Same with shaders that discard                  | 1.839   | 0.947   | reported    | -         | `make measure`           |
+| Same with shaders that discard                  | 1.850   | 0.950   | reported    | -         | `make measure`           |
 | Same with write responses after 200 clocks      | 1.372   | 0.739   | reported    | -         | `make measure`           |
-| Tile buffer hold after the tile's end, mean/max | 152/173 | 140/180 | reported    | -         | `make measure`           |
-| Tags from request to retirement, mean/peak      | 181/205 | 95/112  | reported    | -         | `make measure`           |
+| Tile buffer hold after the tile's end, mean/max | 152/173 | 139/180 | reported    | -         | `make measure`           |
+| Tags from request to retirement, mean/peak      | 181/205 | 95/106  | reported    | -         | `make measure`           |
 | Largest gap between tiles, seeds 1 to 4         | 13      | 1       | 24          | yes / yes | `make measure`           |
 | Entries whose triangle covers no sample         | 1.96 %  | 3.08 %  | under 5 %   | yes / yes | `make measure`           |
 | Binner, triangles touching 1 tile               | 1.000   | 1.000   | 1 per clock | yes / yes | `make test-binner`       |
@@ -136,12 +137,19 @@ decoded lists equals the model's in both builds (77 of 3,925 and 140 of 4,550
 entries). The top-level binning rate is bounded by the AXI write port (a
 32-byte record and 4 bytes per entry), near 0.8 and 0.4 triangles per clock.
 
+The small build renders into four tile buffers. With three, the throughput
+case gave 0.899 quads per clock (6,743 clocks), because quads waited about
+440 clocks in all for a free buffer, which is held about 140 clocks after
+its tile's end by the shader latency of the tile's last quads. With four it
+gives 0.954 (6,354 clocks), and 0.954 to 0.985 on seeds 1 to 10 run by
+hand. The fourth buffer's depth and stencil fill the unused quarter of the
+shared depth-stencil RAMs, and the four color buffers share RAMs of 64
+words that replace the flops which held three.
+
 The binner area change (syn/README.rst) left every list entry the same, but
 it shortened the binner by two clocks, and the later events of each run
-moved with it. Against the code before it, the quads-per-clock figures rose
-or stayed the same (by up to 0.004), those with slow write responses fell
-from 1.385 and 0.732, and the large build's tile gap on seed 1 fell from 11
-clocks. On seeds 2 to 5 the slow-write figures moved by -0.003 to +0.009.
+moved with it. On seeds 2 to 5 the slow-write figures moved by -0.003 to
++0.009 against the code before it.
 
 Synthesis runs bottom-up: `make synth-large` and `make synth-small` map
 every unit of the build as its own run, four at a time, and the top with the
@@ -152,8 +160,9 @@ mapped on the shared machine, but `hy_list_manager` was stopped in ABC for
 lack of time, so the join was not run, and the small build was not run. In
 the large build's unit runs, `hy_quad_order` misses by 643.7 ps on 721
 endpoints (its per-block counts) and `hy_tile_scheduler` by 194.1 ps (its
-chain error output, through a net that placement buffers). The unit
-figures are in [syn/README.rst](syn/README.rst).
+chain error output, through a net that placement buffers). The counts have
+since been rewritten as one sum per block, which has not been synthesized
+again. The unit figures are in [syn/README.rst](syn/README.rst).
 
 The formal proofs, measured by `make formal`, are listed in the following
 table. Their input restrictions and reach are given in the verification
@@ -176,7 +185,7 @@ following table.
 | Build | Lines   | Branches | Threshold | Cover points hit |
 |-------|---------|----------|-----------|------------------|
 | Large | 96.2 %  | 96.3 %   | 90 %      | 359 of 359       |
-| Small | 96.3 %  | 96.6 %   | 90 %      | 358 of 358       |
+| Small | 96.5 %  | 96.8 %   | 90 %      | 358 of 358       |
 
 Of the 30 planted faults of `make mutants`, 26 are killed by their cases, 3
 are proved equivalent (2 by eqy and 1 by a miter proved with SymbiYosys) and
@@ -189,61 +198,40 @@ found during development. A failing top-level test stays in the suite in
 `dv/tests/cases/known_large.list` or `known_small.list`, which `make test`
 runs and reports without failing. Both lists are empty at present.
 
-1. The small build's shader-interface rate depends on a fourth tile buffer.
-   With three it missed its target (0.899 quads per clock, 6,061 quads in
-   6,743 clocks), because quads waited about 440 clocks in all for a free
-   buffer. With four it is 0.954 (6,356 clocks, `make measure`), and the
-   throughput case run by hand on seeds 1 to 10 gives 0.954 to 0.985. A
-   buffer is still held about 140 clocks after its tile's end, mostly by the
-   shader latency of the tile's last quads, which exceeds 120 clocks when
-   several responses fall due together, because the shader model returns one
-   due response per clock in random order. Releasing a tile buffer block by
-   block has not been tried.
-2. The tile gap is met on the four measured seeds, but a tile still waits
+1. The tile gap is met on the four measured seeds, but a tile still waits
    for the buffer of the tile two before it (four in the small build), and
    that buffer waits for the tile's slowest quad. A shader response delayed
-   far past 200 clocks near the end of a tile shows as a gap. On seed 2 of
-   the small build with three buffers, one response came 233 clocks after
-   its request and the gap was 21 clocks. Such delays grow with the request rate, because the
-   shader model serves due responses in random order.
-3. With random depth order the rate falls, as expected from early kills (a
+   far past 200 clocks near the end of a tile shows as a gap. The large
+   build's 13 clocks on seed 1 is such a case. Such delays grow with the
+   request rate, because the shader model serves due responses in random
+   order.
+2. With random depth order the rate falls, as expected from early kills (a
    two-quad rasterizer is capped near 1.66 quads per clock at 15% kills).
-4. With write responses 200 clocks late the rate falls to 1.374 (large) and
-   0.732 (small) quads per clock. A tile row is only 4 beats in both builds,
+3. With write responses 200 clocks late the rate falls to 1.372 (large) and
+   0.739 (small) quads per clock. A tile row is only 4 beats in both builds,
    so 32 outstanding row bursts carry at most 128 beats per 200 clocks, below
    what a tile needs.
-5. The full design has not been timed, so 425 MHz is not shown for either
+4. The full design has not been timed, so 425 MHz is not shown for either
    build. `make synth-large` now maps each unit as its own run and joins
    them. On the shared machine it mapped ten of the eleven units and the top
    (the link table of `hy_quad_order` alone took 99 minutes in ABC), but
-   `hy_list_manager` was stopped in ABC for lack of time, so the join was not
-   run, and the small build was not run. In the unit runs, `hy_quad_order`
-   misses by 643.7 ps in its per-block counts, `hy_tile_scheduler` by
-   194.1 ps at `o_chain_err` through an unbuffered net between two of its
-   kept modules, and `hy_binner` passed by 19.0 ps before its area change.
-   `make pnr` has not been run.
-6. Little area has been removed. The small build's depth-stencil buffers
-   now take 32 fakeregfile_64x64 instead of 144 half-used fakeregfile_32x46
-   (7,491 against 14,709 um2 of macro area). The blend lane lost 49 % of
-   its flops and 7.1 % of its cell area, and with the tile buffer write moved
-   from cycle 6 to cycle 3 the large build's `hy_blend` went from 379,127 to
-   368,954 cells and from 13,698 to 10,422 flops. The rasterizer now has
-   164,570 cells and 15,033 flops instead of 218,171 and 25,353, and setup
-   145,541 cells and 14,631 flops instead of 165,843 and 17,185. `hy_binner`
-   went from 141,341 to 120,704 cells in the large build, with 35 % fewer
-   flops and 18 % less cell area, and its slack rose from 19.0 to 504.9 ps.
-   All four still meet timing before placement (`make synth-unit`,
-   syn/README.rst). The binner's 256-bit record is still registered in
-   fourteen places. The top-level binning figure fell from 0.411 to 0.410 in
-   the small build, and by up to 0.002 on seeds 2 to 5 in both builds,
-   because it counts from the first to the last accepted triangle and the
-   shorter binner takes in two triangles fewer before the write port holds
-   it back. The small build's four color tile buffers share 16 RAMs of
-   64 x 128 bits (32 fakeregfile_64x64) in place of the 98,304 bits of flops
-   that held three buffers, and its four depth-stencil buffers fill the
-   32 fakeregfile_64x64 that held three. The small `hy_blend` has no timing
-   figure after this change.
-7. The list manager proofs are bounded and run on a reduced unit (two sets
+   `hy_list_manager` did not finish ABC on `u_append` in the time available,
+   so the join was not run, and the small build was not run. In the unit
+   runs, `hy_quad_order` missed by 643.7 ps in its per-block counts, which
+   were then rewritten as one sum per block and not synthesized again, and
+   `hy_tile_scheduler` misses by 194.1 ps at `o_chain_err` through an
+   unbuffered net between two of its kept modules. Paths added after the
+   unit runs (the count lookup at retirement, the late pipeline bypass, the
+   resolve start and the small build's shared color RAM grant) have not been
+   timed. `make pnr` has not been run.
+5. The area reductions of this round are given in syn/README.rst
+   (`make synth-unit`). The small `hy_blend` with its shared color RAMs was
+   mapped (32 fakeregfile_64x64) but has no timing figure, and the small
+   depth-stencil unit was not run again with four buffers. The binner's
+   256-bit triangle record is still registered in fourteen places, and
+   `hy_blend` keeps a clear flag per pixel (2,048 in the large build) where
+   one per quad was not tried.
+6. The list manager proofs are bounded and run on a reduced unit (two sets
    of one way, three entries to a list chunk, two tiles and two groups each
    way). With general inputs they run to 12 clocks. Link writes and flushes
    are reached (steps 14 and 18) only under the narrow inputs of the
@@ -252,22 +240,22 @@ runs and reports without failing. Both lists are empty at present.
    responses, the listed map and fifteen-entry chunks are not proven, and
    neither are the second shader lane, tile ends and buffer turns of the
    ordering unit.
-8. The time limits of the proofs (900 s) and of the top-level cases (900 s)
+7. The time limits of the proofs (900 s) and of the top-level cases (900 s)
    are wall-clock limits. On a heavily loaded machine the quad ordering
    proof took 586 s and two coverage cases reached the limit, so a run on a
    shared machine can fail where an idle one passes.
-9. The `counters` test compares quad counts exactly only in frames without
+8. The `counters` test compares quad counts exactly only in frames without
    late-tested or coarse-rejected quads, and checks them against bounds
    otherwise. The tiles-rendered and partial-render counters are modelled
    for single-pass frames only.
-10. The largest random frames are at the maximum render target in one
-    direction only (for example 8161x32). A full 8192x8192 frame takes over
-    8 million clocks and is not run.
-11. Header refills read a whole bus beat, and a neighbouring header in that
+9. The largest random frames are at the maximum render target in one
+   direction only (for example 8161x32). A full 8192x8192 frame takes over
+   8 million clocks and is not run.
+10. Header refills read a whole bus beat, and a neighbouring header in that
     beat can have a write outstanding. The specification allows this (only
     used bytes are protected), so the testbench exempts list-manager reads
     from its byte-overlap check. An assertion in the list manager checks
     that no word kept from such a read has a write outstanding.
-12. A list entry past the heap end (a stale entry after a dropped write) is
+11. A list entry past the heap end (a stale entry after a dropped write) is
     read as a failed record, and LIST_CHAIN is also set for a header whose
     fields are inconsistent.
