@@ -141,6 +141,20 @@ module hy_quad_order_core
     end
   end
 
+  // A returned tag is set by its response and cleared by its pick, whose
+  // one bit per tag comes straight from the pickers' grants
+  logic [TAG_COUNT-1:0] returned_nxt;
+  logic [TAG_COUNT-1:0] pick_tags;
+
+  always_comb begin
+    returned_nxt = returned_r & ~pick_tags;
+    for (int l = 0; l < LANES; l++) begin
+      if (rsp_ok[l]) begin
+        returned_nxt[TAG_BITS'(i_shd_rsp[l].tag)] = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       at_shader_r <= '0;
@@ -154,12 +168,9 @@ module hy_quad_order_core
         end
         if (rsp_ok[l]) begin
           at_shader_r[TAG_BITS'(i_shd_rsp[l].tag)] <= 1'b0;
-          returned_r[TAG_BITS'(i_shd_rsp[l].tag)]  <= 1'b1;
-        end
-        if (pick_valid[l]) begin
-          returned_r[pick_tag[l]] <= 1'b0;
         end
       end
+      returned_r <= returned_nxt;
     end
   end
 
@@ -220,6 +231,7 @@ module hy_quad_order_core
       .i_first_tags    (returned_r & ~waiting & ended_tags_r),
       .o_pick_valid    (pick_valid),
       .o_pick_tag      (pick_tag),
+      .o_pick_tags     (pick_tags),
       .o_ready_valid   (o_ready_valid),
       .i_ready_ready   (i_ready_ready),
       .o_ready         (o_ready)

@@ -27,6 +27,7 @@ module hy_quad_order_pick
     input  logic [TAG_COUNT-1:0]               i_first_tags,
     output logic [    LANES-1:0]               o_pick_valid,
     output logic [    LANES-1:0][TAG_BITS-1:0] o_pick_tag,
+    output logic [TAG_COUNT-1:0]               o_pick_tags,
 
     // Late depth port
     output logic      [LANES-1:0] o_ready_valid,
@@ -75,14 +76,19 @@ module hy_quad_order_pick
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Lowest set bit at or above the pointer, else the lowest set bit
+  // Lowest set bit
+  function automatic logic [LANE_TAGS-1:0] lowest(logic [LANE_TAGS-1:0] request);
+    return request & (~request + 1'b1);
+  endfunction
+
+  // Lowest set bit at or above the pointer, else the lowest set bit. Both
+  // are formed side by side and chosen at the end, so that the test for a
+  // bit above the pointer runs beside the search, not before it.
   function automatic logic [LANE_TAGS-1:0] rotate_first(logic [LANE_TAGS-1:0] request,
-                                                        logic [INDEX_W-1:0] pointer);
+                                                        logic [LANE_TAGS-1:0] upper_mask);
     logic [LANE_TAGS-1:0] upper;
-    logic [LANE_TAGS-1:0] pool;
-    upper = request & ({LANE_TAGS{1'b1}} << pointer);
-    pool  = (upper != '0) ? upper : request;
-    return pool & (~pool + 1'b1);
+    upper = request & upper_mask;
+    return (upper != '0) ? lowest(upper) : lowest(request);
   endfunction
 
   function automatic logic [INDEX_W-1:0] encode(logic [LANE_TAGS-1:0] onehot);
@@ -142,6 +148,17 @@ module hy_quad_order_pick
 
   assign can_pick = !out_valid_r || i_ready_ready;
 
+  // Mask of the indices at or above each picker's pointer
+  logic [LANES-1:0][BANKS-1:0][LANE_TAGS-1:0] upper_mask;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      for (int k = 0; k < BANKS; k++) begin
+        upper_mask[l][k] = {LANE_TAGS{1'b1}} << pointer_r[l][k];
+      end
+    end
+  end
+
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       for (int k = 0; k < BANKS; k++) begin
@@ -152,8 +169,11 @@ module hy_quad_order_pick
               (tag_bank_r[make_tag(l, INDEX_W'(i))] == 2'(k));
           first[i] = request[i] && i_first_tags[make_tag(l, INDEX_W'(i))];
         end
+        // The two searches run side by side and the choice between them
+        // comes last, as in rotate_first
         bank_any[l][k] = (request != '0);
-        grant[l][k]    = rotate_first((first != '0) ? first : request, pointer_r[l][k]);
+        grant[l][k] = (first != '0) ? rotate_first(first, upper_mask[l][k]) :
+            rotate_first(request, upper_mask[l][k]);
       end
     end
   end
@@ -186,6 +206,23 @@ module hy_quad_order_pick
   end
 
   assign o_pick_valid = can_pick ? pick_any : '0;
+
+  // The picked tags as one bit per tag, taken from the one-hot grants, so
+  // that a tag's flags are cleared without encoding the pick and decoding it
+  // again
+  always_comb begin
+    o_pick_tags = '0;
+    for (int l = 0; l < LANES; l++) begin
+      logic [LANE_TAGS-1:0] chosen;
+      chosen = '0;
+      for (int k = 0; k < BANKS; k++) begin
+        chosen = chosen | (grant[l][k] & {LANE_TAGS{pick_bank[l] == 2'(k)}});
+      end
+      for (int i = 0; i < LANE_TAGS; i++) begin
+        o_pick_tags[make_tag(l, INDEX_W'(i))] = o_pick_valid[l] && chosen[i];
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -351,6 +388,21 @@ module hy_quad_order_pick
       @(posedge i_clk) disable iff (!i_rst_n) o_pick_valid[l] |-> i_ready_tags[o_pick_tag[l]];
     endproperty
     assert property (p_pick_ready);
+  end
+
+  // The one-hot picks are the encoded picks
+  always_ff @(posedge i_clk) begin
+    logic [TAG_COUNT-1:0] encoded;
+    encoded = '0;
+    for (int l = 0; l < LANES; l++) begin
+      if (o_pick_valid[l]) begin
+        encoded[o_pick_tag[l]] = 1'b1;
+      end
+    end
+    if (i_rst_n) begin
+      assert (o_pick_tags == encoded)
+      else $error("hy_quad_order_pick: one-hot picks differ from the encoded picks");
+    end
   end
 `endif
 

@@ -226,17 +226,25 @@ module hy_quad_order_reserve
 
   always_comb begin
     tags_ok = 1'b1;
-    take    = '0;
     pos_tag = '0;
     if (pair) begin
       tags_ok = &next_valid_r;
       for (int l = 0; l < LANES; l++) begin
         pos_tag[l] = make_tag(l, next_index_r[l]);
-        take[l]    = accept;
       end
     end else if (alone) begin
       tags_ok    = next_valid_r[LANE_W'(lone_lane)];
       pos_tag[0] = make_tag(int'(lone_lane), next_index_r[LANE_W'(lone_lane)]);
+    end
+  end
+
+  // The tags taken depend on the accept, which depends on tags_ok, so they
+  // are formed apart from it
+  always_comb begin
+    take = '0;
+    if (pair) begin
+      take = {LANES{accept}};
+    end else if (alone) begin
       take[LANE_W'(lone_lane)] = accept;
     end
   end

@@ -85,6 +85,14 @@ PNR_TABLE_hy_depth_stencil_late           := hy_depth_stencil_late large LANE_CO
 PNR_TABLE_hy_depth_stencil_bounds         := hy_depth_stencil_bounds large BUFFERS=1
 PNR_TABLE_hy_depth_stencil_mem            := hy_depth_stencil_mem large WR_N=5
 
+# Utilization of the standard cells in the core, where a block's wide ports
+# or dense wiring leave detailed routing with violations at the default of
+# syn/config.mk. PNR_UTIL on the command line overrides it.
+PNR_UTIL_hy_quad_order_valid         := 35
+PNR_UTIL_hy_raster_lane              := 35
+PNR_UTIL_hy_list_manager_queue       := 35
+PNR_UTIL_hy_list_manager_queue_small := 35
+
 PNR_BLOCKS := $(sort $(patsubst PNR_TABLE_%,%,$(filter PNR_TABLE_%,$(.VARIABLES))))
 
 # A block that is not named takes PNR_MODULE, PNR_BUILD and PNR_PARAMS
@@ -93,11 +101,12 @@ pnr_module = $(word 1,$(pnr_entry))
 pnr_build  = $(word 2,$(pnr_entry))
 pnr_params = $(subst =, ,$(wordlist 3,$(words $(pnr_entry)),$(pnr_entry)))
 pnr_out    = $(PNR_DIR)/$(PNR_BLOCK)
+pnr_util   = $(or $(PNR_UTIL),$(PNR_UTIL_$(PNR_BLOCK)))
 
 # The flow of synth.mk with this block's parameters and utilization. Synthesis
 # runs on one core, as in synth.mk, and the layout steps on PNR_CORES.
 pnr_flow   = $(call SYN_FLOW,$(pnr_module),$(pnr_build),$(pnr_out),HY_PARAMS="$(pnr_params)" \
-  $(if $(PNR_UTIL),HY_UTIL=$(PNR_UTIL)) NUM_CORES=$(1)) $(2)
+  $(if $(pnr_util),HY_UTIL=$(pnr_util)) NUM_CORES=$(1)) $(2)
 
 .PHONY: pnr pnr-report pnr-blocks lint-blocks
 
@@ -108,7 +117,7 @@ pnr:
 	@[[ "$(PNR_BLOCK)" =~ ^[A-Za-z0-9_-]+$$ && -n "$(pnr_entry)" ]] || \
 	  { echo "pnr: set PNR_BLOCK to one of $(PNR_BLOCKS), or also PNR_MODULE" >&2; exit 1; }
 	@rm -rf $(pnr_out) && mkdir -p $(pnr_out) && $(call syn_commit,$(pnr_out)) && \
-	  echo "$(PNR_BLOCK): $(pnr_entry)$(if $(PNR_UTIL), utilization $(PNR_UTIL)%)" | tee $(pnr_out)/block.txt
+	  echo "$(PNR_BLOCK): $(pnr_entry)$(if $(pnr_util), utilization $(pnr_util)%)" | tee $(pnr_out)/block.txt
 	@( set -o pipefail; $(call pnr_flow,1,synth) 2>&1 | $(SYN_STAMP) > $(pnr_out)/synth.log ) || \
 	  { tail -40 $(pnr_out)/synth.log; false; }
 	@( set -o pipefail; $(call pnr_flow,$(PNR_CORES),finish) 2>&1 | $(SYN_STAMP) > $(pnr_out)/pnr.log ) || \
