@@ -196,8 +196,13 @@ again after it. In unit runs after the split, `hy_raster` grew from 165,430
 to 179,694 cells (+365.8 ps), `hy_blend` from 385,485 to 395,643 (+413.5
 ps), `hy_depth_stencil` fell from 316,987 to 307,826 (+483.7 ps), and the
 quad ordering core, which now holds the path that limits the large build,
-gives +5.2 ps on it (wait bits to `returned_r`, 34 levels) against +14.9 ps
-in the last join (`make synth-unit` of each).
+gave +5.2 ps on it (wait bits to `returned_r`, 34 levels) against +14.9 ps
+in the last join (`make synth-unit` of each). The pickers then clear a
+picked tag's flag straight from their one-hot grants instead of encoding
+the pick and decoding it again, and search above the pointer and from the
+bottom side by side. The core's run at a7aafad has +150.6 ps (wait bits to
+the pickers' pointers, 32 levels), +474.2 ps to `returned_r`, and 188,766
+cells against 182,614.
 
 The formal proofs, measured by `make formal`, are listed in the following
 table. Their input restrictions and reach are given in the verification
@@ -352,9 +357,9 @@ runs and reports without failing. Both lists are empty at present.
 4. Timing with wires is known only for the blocks laid out so far (see
    Layout), 14 of the 62. The full design is timed only before
    placement, where the large build met 425 MHz by 14.9 ps in its last
-   join, and the quad ordering core gives +5.2 ps on the same path after
-   the layout split. Wire delay is likely to take more than that, so that path
-   must be shortened before the large build can close in layout.
+   join. That path was shortened after it, and the quad ordering core
+   alone now has +150.6 ps, but the joined design was not synthesized
+   again.
    `hy_control_small` is 40,691 cells before layout, just above the 40,000
    of a block. Parts of five units are in no block: the top levels of
    `hy_setup` (8,793 cells), `hy_list_manager` (1,722), `hy_raster`
