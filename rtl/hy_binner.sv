@@ -12,9 +12,7 @@ module hy_binner
     input  logic         i_tvalid,
     output logic         o_tready,
     // Bits 255:224 of a beat are reserved
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [255:0] i_tdata,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic [  0:0] i_tuser,
     input  logic         i_tlast,
 
@@ -33,37 +31,44 @@ module hy_binner
 );
 
   // ==========================================================================
-  // Stream input and numbering
+  // Stream input, output buffer and resume
   // ==========================================================================
 
-  logic              packet_done_r;
-  logic       [31:0] seq_r;
-  logic              setup_ready;
-  logic              take;
-  logic              take_tri;
-  hy_record_t        in_rec;
+  logic       take_tri;
+  logic       setup_ready;
+  hy_record_t in_rec;
+  logic       beat_push;
+  logic       beat_room;
+  hy_bin_t    beat;
+  logic       setup_busy;
+  logic       walk_busy;
+  logic       emit_busy;
 
-  assign o_tready        = i_bin_en && !packet_done_r && setup_ready;
-  assign take            = i_tvalid && o_tready;
-  assign take_tri        = take && !i_tuser[0];
-
-  assign in_rec.seq      = seq_r;
-  assign in_rec.triangle = i_tdata[$bits(hy_tri_t)-1:0];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      packet_done_r <= 1'b0;
-      seq_r         <= '0;
-    end else if (i_frame_start) begin
-      packet_done_r <= 1'b0;
-      seq_r         <= '0;
-    end else if (take) begin
-      packet_done_r <= i_tlast;
-      if (take_tri) begin
-        seq_r <= seq_r + 1'b1;
-      end
-    end
-  end
+  hy_binner_stream u_stream (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_tvalid     (i_tvalid),
+      .o_tready     (o_tready),
+      .i_tdata      (i_tdata),
+      .i_tuser      (i_tuser),
+      .i_tlast      (i_tlast),
+      .i_frame_start(i_frame_start),
+      .i_bin_en     (i_bin_en),
+      .i_resume     (i_resume),
+      .o_bin_done   (o_bin_done),
+      .o_tri_valid  (take_tri),
+      .i_tri_ready  (setup_ready),
+      .o_tri_rec    (in_rec),
+      .i_setup_busy (setup_busy),
+      .i_walk_busy  (walk_busy),
+      .i_emit_busy  (emit_busy),
+      .i_beat_push  (beat_push),
+      .o_beat_room  (beat_room),
+      .i_beat       (beat),
+      .o_bin_valid  (o_bin_valid),
+      .i_bin_ready  (i_bin_ready),
+      .o_bin        (o_bin)
+  );
 
   // ==========================================================================
   // Setup, walk and emit
@@ -75,12 +80,6 @@ module hy_binner
   logic         win_valid;
   logic         win_ready;
   hy_bin_win_t  win;
-  logic         beat_push;
-  logic         beat_room;
-  hy_bin_t      beat;
-  logic         setup_busy;
-  logic         walk_busy;
-  logic         emit_busy;
   logic         tri_culled;
   logic         tri_malformed;
 
@@ -125,53 +124,6 @@ module hy_binner
   );
 
   // ==========================================================================
-  // Output buffer and resume
-  // ==========================================================================
-
-  // Two entries decouple the list manager's ready from the pipeline enables
-  localparam int OUT_DEPTH = 2;
-
-  logic                              out_valid;
-  hy_bin_t                           out_beat;
-  logic    [$clog2(OUT_DEPTH+1)-1:0] out_count;
-  logic                              resume_r;
-
-  hy_fifo #(
-      .WIDTH($bits(hy_bin_t)),
-      .DEPTH(OUT_DEPTH)
-  ) u_out_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(beat_push),
-      .o_ready(beat_room),
-      .i_data (beat),
-      .o_valid(out_valid),
-      .i_ready(i_bin_ready),
-      .o_data (out_beat),
-      .o_count(out_count)
-  );
-
-  // A beat refused on exhaustion is sent again after the pass reset with the
-  // record, since the fresh heap no longer holds it.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      resume_r <= 1'b0;
-    end else if (out_valid && i_bin_ready) begin
-      resume_r <= 1'b0;
-    end else if (i_resume && out_valid) begin
-      resume_r <= 1'b1;
-    end
-  end
-
-  always_comb begin
-    o_bin           = out_beat;
-    o_bin.rec_valid = out_beat.rec_valid || resume_r;
-  end
-
-  assign o_bin_valid = out_valid;
-  assign o_bin_done = packet_done_r && !setup_busy && !walk_busy && !emit_busy && (out_count == '0);
-
-  // ==========================================================================
   // Counter events
   // ==========================================================================
 
@@ -179,39 +131,5 @@ module hy_binner
   assign o_events.tri_received = take_tri;
   assign o_events.tri_culled = tri_culled;
   assign o_events.tri_malformed = tri_malformed;
-
-`ifndef SYNTHESIS
-  property p_tready_only_binning;
-    @(posedge i_clk) disable iff (!i_rst_n) o_tready |-> i_bin_en;
-  endproperty
-  assert property (p_tready_only_binning);
-
-  // The payload may change only by the record flag added on resume
-  property p_beat_stable;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      (o_bin_valid && !i_bin_ready) |=> o_bin_valid && ($stable(
-        o_bin
-    ) || $rose(
-        resume_r
-    ));
-  endproperty
-  assert property (p_beat_stable);
-
-  property p_done_holds;
-    @(posedge i_clk) disable iff (!i_rst_n) (o_bin_done && !i_frame_start) |=> o_bin_done;
-  endproperty
-  assert property (p_done_holds);
-
-  property p_no_beat_after_done;
-    @(posedge i_clk) disable iff (!i_rst_n) o_bin_done |-> !o_bin_valid;
-  endproperty
-  assert property (p_no_beat_after_done);
-
-  property p_received_on_handshake;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      o_events.tri_received |-> (i_tvalid && o_tready && !i_tuser[0]);
-  endproperty
-  assert property (p_received_on_handshake);
-`endif
 
 endmodule

@@ -37,12 +37,14 @@ rtl/hy_binner_front.sv
 rtl/hy_binner_setup.sv
 rtl/hy_binner_walk.sv
 rtl/hy_binner_emit.sv
+rtl/hy_binner_stream.sv
 rtl/hy_binner.sv
 rtl/hy_list_manager_append.sv
 rtl/hy_list_manager_map.sv
 rtl/hy_list_manager_tags.sv
 rtl/hy_list_manager_wr.sv
 rtl/hy_list_manager_queue.sv
+rtl/hy_list_manager_control.sv
 rtl/hy_list_manager.sv
 rtl/hy_tile_scheduler_walk.sv
 rtl/hy_tile_scheduler_lists.sv
@@ -53,6 +55,8 @@ rtl/hy_setup_mul.sv
 rtl/hy_setup_recip.sv
 rtl/hy_setup_carry.sv
 rtl/hy_setup_out.sv
+rtl/hy_setup_flags.sv
+rtl/hy_setup_terms.sv
 rtl/hy_setup.sv
 rtl/hy_raster_walk.sv
 rtl/hy_raster_slots.sv
@@ -92,5 +96,6 @@ rtl/hy_resolve_writeback_buf.sv
 rtl/hy_resolve_writeback_walk.sv
 rtl/hy_resolve_writeback_reload.sv
 rtl/hy_resolve_writeback_wr.sv
+rtl/hy_resolve_writeback_merge.sv
 rtl/hy_resolve_writeback.sv
 rtl/hy_tbr_top.sv

@@ -56,207 +56,129 @@ module hy_list_manager
 
   localparam int LINES = SETS * WAYS;
   localparam int FLUSH_W = 2 + $clog2(LINES);
-  localparam int RSV_W = 8;
-
-  typedef enum logic [2:0] {
-    ST_STOP  = 3'd0,
-    ST_BIN   = 3'd1,
-    ST_DRAIN = 3'd2,
-    ST_WALK  = 3'd3,
-    ST_WAIT  = 3'd4,
-    ST_RESET = 3'd5
-  } state_e;
-
-  state_e               state_r;
 
   // ==========================================================================
-  // Input and heap reservation
+  // Heap reservation, lookup and flush control
   // ==========================================================================
 
-  // Every accepted entry holds one chunk until it is appended, and a record
-  // takes its chunk at once. A beat is refused only when it cannot fit
-  // after every earlier beat has been appended, so the refusal point does
-  // not depend on cache timing.
-  logic   [CHUNK_W-1:0] heap_chunks;
-  logic   [CHUNK_W-1:0] ptr_r;
-  logic   [  RSV_W-1:0] reserved_r;
-  logic                 pair_r;
-  logic   [CHUNK_W-1:0] rec_chunk_r;
-  logic                 has_rec_r;
-  logic   [       31:0] value_r;
-  logic                 exhausted_r;
-
-  logic                 accept;
-  logic                 fits;
-  logic                 rec_alloc;
-  logic   [        1:0] beat_entries;
-  logic   [        2:0] beat_need;
-  logic                 rec_ready;
-  logic                 lk_valid_r;
-  logic                 lk_commit;
-  logic   [CHUNK_W-1:0] rec_chunk;
-  logic   [       31:0] beat_value;
-  logic                 drop_valid;
-  logic                 take;
-  logic   [        1:0] take_alloc;
-  logic   [        1:0] take_entries;
+  logic        [CHUNK_W-1:0] heap_chunks;
+  logic                      accept;
+  logic                      chunk_skip;
+  logic        [CHUNK_W-1:0] chunks_used;
+  hy_lm_key_t  [        1:0] in_key;
+  hy_lm_key_t  [        1:0] lk_key;
+  logic        [        1:0] lk_valid;
+  hy_lm_lane_t [        1:0] lk_lane;
+  logic                      can_commit;
+  logic                      lk_commit;
+  logic                      map_rd_en;
+  logic        [        1:0] map_rd_valid;
+  hy_lm_key_t  [        1:0] map_rd_key;
+  logic        [        1:0] map_lk_valid;
+  hy_lm_key_t  [        1:0] map_lk_key;
+  logic        [        1:0] map_set;
+  logic                      map_drop;
+  logic                      map_clear;
+  logic                      map_clear_busy;
+  logic        [        1:0] listed;
+  logic                      drop_valid;
+  logic        [ SLOT_W-1:0] drop_slot;
+  hy_lm_key_t                drop_key;
+  logic                      drop_live;
+  logic                      drop_done;
+  logic        [ SLOT_W-1:0] drop_done_slot;
+  logic        [FLUSH_W-1:0] flush_index;
+  logic                      flush_line_valid;
+  hy_lm_key_t                flush_key;
+  logic                      flush_invalidate;
+  logic                      tags_clear;
+  hy_lm_item_t               lk_item;
+  logic                      queue_full;
+  logic                      q_empty;
+  logic                      q_head_ready;
+  hy_lm_item_t               q_head_item;
+  logic                      q_pop;
+  logic                      app_valid;
+  hy_lm_item_t               app_item;
+  logic                      take;
+  logic        [        1:0] take_alloc;
+  logic        [        1:0] take_entries;
+  logic                      app_idle;
+  logic                      rec_valid;
+  logic        [ AXI_AW-1:0] rec_addr;
+  logic                      rec_ready;
+  logic                      wr_idle;
 
   assign heap_chunks = i_desc.heap_size[31:6];
-  assign rec_alloc = i_bin.rec_valid && !pair_r;
-  assign beat_entries = {1'b0, i_bin.ent_valid[0]} + {1'b0, i_bin.ent_valid[1]};
-  assign beat_need = {2'b00, rec_alloc} + {1'b0, beat_entries};
-  assign fits         = ({1'b0, ptr_r} + (CHUNK_W + 1)'(reserved_r) + (CHUNK_W + 1)'(beat_need))
-                     <= {1'b0, heap_chunks};
 
-  assign o_bin_ready = (state_r == ST_BIN) && !exhausted_r && fits && !drop_valid
-                    && (i_bin.rec_valid || has_rec_r)
-                    && (!i_bin.rec_valid || rec_ready)
-                    && (!lk_valid_r || lk_commit);
-  assign accept = i_bin_valid && o_bin_ready;
-  assign o_exhausted = exhausted_r;
-
-  assign rec_chunk = pair_r ? rec_chunk_r : ptr_r;
-  assign beat_value = i_bin.rec_valid ? {5'd0, rec_chunk, pair_r} : value_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ptr_r       <= '0;
-      reserved_r  <= '0;
-      pair_r      <= 1'b0;
-      has_rec_r   <= 1'b0;
-      exhausted_r <= 1'b0;
-    end else if (state_r == ST_RESET || i_frame_start) begin
-      ptr_r       <= '0;
-      reserved_r  <= '0;
-      pair_r      <= 1'b0;
-      has_rec_r   <= 1'b0;
-      exhausted_r <= 1'b0;
-    end else begin
-      ptr_r <= ptr_r + CHUNK_W'(accept && rec_alloc) + CHUNK_W'(take ? take_alloc : 2'd0);
-      reserved_r <= reserved_r + RSV_W'(accept ? beat_entries : 2'd0)
-                              - RSV_W'(take ? take_entries : 2'd0);
-      if (accept && i_bin.rec_valid) begin
-        pair_r    <= !pair_r;
-        has_rec_r <= 1'b1;
-      end
-      if (i_bin_valid && state_r == ST_BIN && !fits && reserved_r == '0
-          && (i_bin.rec_valid || has_rec_r)) begin
-        exhausted_r <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (accept && i_bin.rec_valid) begin
-      value_r <= beat_value;
-      if (!pair_r) begin
-        rec_chunk_r <= ptr_r;
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Lookup stage
-  // ==========================================================================
-
-  // Lookup key, registered in u_tags
-  hy_lm_key_t  [ 1:0] lk_key;
-  logic        [ 1:0] lk_lane_r;
-  logic        [31:0] lk_value_r;
-  hy_lm_key_t  [ 1:0] in_key;
-  logic        [ 1:0] listed;
-  hy_lm_lane_t [ 1:0] lk_lane;
-  logic               can_commit;
-  logic        [ 1:0] map_set;
-  logic               queue_full;
-
-  assign in_key[0] = {i_bin.ent_group[0], i_bin.ent_index[0]};
-  assign in_key[1] = {i_bin.ent_group[1], i_bin.ent_index[1]};
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lk_valid_r <= 1'b0;
-    end else if (accept) begin
-      lk_valid_r <= (i_bin.ent_valid != '0);
-    end else if (lk_commit) begin
-      lk_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (accept) begin
-      lk_lane_r  <= i_bin.ent_valid;
-      lk_value_r <= beat_value;
-    end
-  end
+  hy_list_manager_control #(
+      .SETS(SETS),
+      .WAYS(WAYS)
+  ) u_control (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_heap_base       (i_desc.heap_base),
+      .i_heap_chunks     (heap_chunks),
+      .i_frame_start     (i_frame_start),
+      .i_bin_valid       (i_bin_valid),
+      .o_bin_ready       (o_bin_ready),
+      .i_bin             (i_bin),
+      .i_pass_reset      (i_pass_reset),
+      .o_pass_reset_done (o_pass_reset_done),
+      .i_flush_req       (i_flush_req),
+      .o_flush_done      (o_flush_done),
+      .o_exhausted       (o_exhausted),
+      .o_accept          (accept),
+      .o_chunk_skip      (chunk_skip),
+      .o_chunks_used     (chunks_used),
+      .o_key             (in_key),
+      .i_lk_key          (lk_key),
+      .o_lk_valid        (lk_valid),
+      .i_lk_lane         (lk_lane),
+      .i_can_commit      (can_commit),
+      .o_commit          (lk_commit),
+      .o_map_rd_en       (map_rd_en),
+      .o_map_rd_valid    (map_rd_valid),
+      .o_map_rd_key      (map_rd_key),
+      .o_map_lk_valid    (map_lk_valid),
+      .o_map_lk_key      (map_lk_key),
+      .o_map_set         (map_set),
+      .o_map_drop        (map_drop),
+      .o_map_clear       (map_clear),
+      .i_map_clear_busy  (map_clear_busy),
+      .i_drop_valid      (drop_valid),
+      .i_drop_slot       (drop_slot),
+      .i_drop_key        (drop_key),
+      .i_drop_live       (drop_live),
+      .o_drop_done       (drop_done),
+      .o_drop_done_slot  (drop_done_slot),
+      .o_flush_index     (flush_index),
+      .i_flush_valid     (flush_line_valid),
+      .i_flush_key       (flush_key),
+      .o_flush_invalidate(flush_invalidate),
+      .o_tags_clear      (tags_clear),
+      .o_push_item       (lk_item),
+      .i_queue_full      (queue_full),
+      .i_queue_empty     (q_empty),
+      .i_head_valid      (q_head_ready),
+      .i_head_item       (q_head_item),
+      .o_pop             (q_pop),
+      .o_app_valid       (app_valid),
+      .o_app_item        (app_item),
+      .i_take            (take),
+      .i_take_alloc      (take_alloc),
+      .i_take_entries    (take_entries),
+      .i_app_idle        (app_idle),
+      .o_rec_valid       (rec_valid),
+      .o_rec_addr        (rec_addr),
+      .i_rec_ready       (rec_ready),
+      .i_wr_idle         (wr_idle),
+      .o_events          (o_events)
+  );
 
   // ==========================================================================
-  // Listed bit drops
+  // Listed map and tag cache
   // ==========================================================================
-
-  // A tile whose header write failed loses its list for the rest of the
-  // pass. The drop reads the listed word in one clock and clears the bit in
-  // the next, and a lookup held over it reads its own word again then.
-  logic                    drop_read;
-  logic                    drop_stage_r;
-  logic       [SLOT_W-1:0] drop_slot;
-  logic       [SLOT_W-1:0] drop_slot_r;
-  hy_lm_key_t              drop_key;
-  hy_lm_key_t              drop_key_r;
-  logic                    drop_live;
-  logic                    map_rd_en;
-  logic       [       1:0] map_rd_valid;
-  hy_lm_key_t [       1:0] map_rd_key;
-  logic       [       1:0] map_lk_valid;
-  hy_lm_key_t [       1:0] map_lk_key;
-
-  assign drop_read = drop_valid && !drop_stage_r && (state_r != ST_RESET);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      drop_stage_r <= 1'b0;
-    end else begin
-      drop_stage_r <= drop_read;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (drop_read) begin
-      drop_slot_r <= drop_slot;
-      drop_key_r  <= drop_key;
-    end
-  end
-
-  always_comb begin
-    map_rd_en    = accept;
-    map_rd_valid = i_bin.ent_valid;
-    map_rd_key   = in_key;
-    map_lk_valid = lk_valid_r ? lk_lane_r : 2'b00;
-    map_lk_key   = lk_key;
-    if (drop_read) begin
-      map_rd_en    = 1'b1;
-      map_rd_valid = 2'b01;
-      map_rd_key   = {drop_key, drop_key};
-    end
-    if (drop_stage_r) begin
-      map_rd_en    = lk_valid_r;
-      map_rd_valid = lk_lane_r;
-      map_rd_key   = lk_key;
-      map_lk_valid = 2'b01;
-      map_lk_key   = {drop_key_r, drop_key_r};
-    end
-  end
-
-  assign lk_commit = lk_valid_r && can_commit && !queue_full && !drop_stage_r;
-
-  always_comb begin
-    for (int l = 0; l < 2; l++) begin
-      map_set[l] = lk_commit && lk_lane_r[l] && (lk_lane[l].kind == KIND_FRESH);
-    end
-  end
-
-  logic map_clear;
-  logic map_clear_busy;
 
   hy_list_manager_map u_map (
       .i_clk       (i_clk),
@@ -268,7 +190,7 @@ module hy_list_manager
       .i_lk_key    (map_lk_key),
       .o_listed    (listed),
       .i_set       (map_set),
-      .i_drop      (drop_stage_r && drop_live),
+      .i_drop      (map_drop),
       .i_clear     (map_clear),
       .o_clear_busy(map_clear_busy),
       .i_map_rd    (i_map_rd),
@@ -277,17 +199,13 @@ module hy_list_manager
       .o_map_data  (o_map_data)
   );
 
-  logic                     b_slot_valid;
-  logic       [ SLOT_W-1:0] b_slot;
-  logic                     wr_err;
-  logic                     unpin_valid;
-  logic       [ SLOT_W-1:0] unpin_slot;
-  logic       [  SLOTS-1:0] slot_done;
-  logic       [  SLOTS-1:0] slot_err;
-  logic       [FLUSH_W-1:0] flush_idx_r;
-  logic                     flush_line_valid;
-  hy_lm_key_t               flush_key;
-  logic                     flush_invalidate;
+  logic              b_slot_valid;
+  logic [SLOT_W-1:0] b_slot;
+  logic              wr_err;
+  logic              unpin_valid;
+  logic [SLOT_W-1:0] unpin_slot;
+  logic [ SLOTS-1:0] slot_done;
+  logic [ SLOTS-1:0] slot_err;
 
   hy_list_manager_tags #(
       .SETS(SETS),
@@ -298,7 +216,7 @@ module hy_list_manager
       .i_key_load        (accept),
       .i_key             (in_key),
       .o_lk_key          (lk_key),
-      .i_lk_valid        (lk_valid_r ? lk_lane_r : 2'b00),
+      .i_lk_valid        (lk_valid),
       .i_listed          (listed),
       .o_lane            (lk_lane),
       .o_can_commit      (can_commit),
@@ -314,44 +232,30 @@ module hy_list_manager
       .o_drop_slot       (drop_slot),
       .o_drop_key        (drop_key),
       .o_drop_live       (drop_live),
-      .i_drop_done       (drop_stage_r),
-      .i_drop_done_slot  (drop_slot_r),
-      .i_flush_bank      (flush_idx_r[FLUSH_W-1:FLUSH_W-2]),
-      .i_flush_line      (flush_idx_r[FLUSH_W-3:0]),
+      .i_drop_done       (drop_done),
+      .i_drop_done_slot  (drop_done_slot),
+      .i_flush_bank      (flush_index[FLUSH_W-1:FLUSH_W-2]),
+      .i_flush_line      (flush_index[FLUSH_W-3:0]),
       .o_flush_valid     (flush_line_valid),
       .o_flush_key       (flush_key),
       .i_flush_invalidate(flush_invalidate),
-      .i_clear           (state_r == ST_RESET)
+      .i_clear           (tags_clear)
   );
 
   // ==========================================================================
   // Entry queue and header refills
   // ==========================================================================
 
-  hy_lm_item_t              lk_item;
-  logic                     q_pop;
-  logic                     q_empty;
-  logic                     q_head_ready;
-  hy_lm_item_t              q_head_item;
-  hy_lm_hdr_t  [       1:0] q_head_refill;
-  logic        [       1:0] q_head_err;
-  logic        [AXI_AW-1:0] ar_header;
-
-  always_comb begin
-    lk_item.value = lk_value_r;
-    lk_item.lane  = lk_lane;
-    for (int l = 0; l < 2; l++) begin
-      lk_item.lane[l].valid = lk_lane_r[l];
-      lk_item.lane[l].entry = lk_lane_r[l];
-    end
-  end
+  hy_lm_hdr_t [       1:0] q_head_refill;
+  logic       [       1:0] q_head_err;
+  logic       [AXI_AW-1:0] ar_header;
 
   hy_list_manager_queue u_queue (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_tile_hdr_base (i_desc.tile_hdr_base),
       .i_group_hdr_base(i_desc.group_hdr_base),
-      .i_chunks_used   (ptr_r),
+      .i_chunks_used   (chunks_used),
       .i_push          (lk_commit),
       .i_push_item     (lk_item),
       .o_full          (queue_full),
@@ -376,36 +280,12 @@ module hy_list_manager
   assign o_ar.len  = 8'd0;
 
   // ==========================================================================
-  // Append and flush walk
+  // Append
   // ==========================================================================
 
-  logic              app_valid;
-  hy_lm_item_t       app_item;
-  logic              app_idle;
-  logic        [1:0] lane_wr_valid;
-  hy_lm_wr_t   [1:0] lane_wr;
-  logic        [1:0] lane_wr_ready;
-  logic              walk_last;
-
-  assign walk_last = (flush_idx_r == FLUSH_W'(BANKS * LINES - 1));
-
-  always_comb begin
-    app_valid = q_head_ready;
-    app_item  = q_head_item;
-    if (state_r == ST_WALK) begin
-      app_valid               = flush_line_valid;
-      app_item                = '0;
-      app_item.lane[0].valid  = 1'b1;
-      app_item.lane[0].kind   = KIND_FLUSH;
-      app_item.lane[0].bank   = flush_idx_r[FLUSH_W-1:FLUSH_W-2];
-      app_item.lane[0].line   = LINE_W'(flush_idx_r[FLUSH_W-3:0]);
-      app_item.lane[0].evict  = 1'b1;
-      app_item.lane[0].victim = flush_key;
-    end
-  end
-
-  assign q_pop            = take && (state_r != ST_WALK);
-  assign flush_invalidate = (state_r == ST_WALK) && (take || !flush_line_valid);
+  logic      [1:0] lane_wr_valid;
+  hy_lm_wr_t [1:0] lane_wr;
+  logic      [1:0] lane_wr_ready;
 
   hy_list_manager_append #(
       .SETS      (SETS),
@@ -420,8 +300,8 @@ module hy_list_manager
       .i_refill    (q_head_refill),
       .i_refill_err(q_head_err),
       .o_take      (take),
-      .i_chunk_base(ptr_r),
-      .i_chunk_skip(accept && rec_alloc),
+      .i_chunk_base(chunks_used),
+      .i_chunk_skip(chunk_skip),
       .o_alloc     (take_alloc),
       .o_entries   (take_entries),
       .o_wr_valid  (lane_wr_valid),
@@ -434,14 +314,12 @@ module hy_list_manager
   // Write port
   // ==========================================================================
 
-  logic wr_idle;
-
   hy_list_manager_wr u_wr (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_rec_valid      (accept && i_bin.rec_valid),
+      .i_rec_valid      (rec_valid),
       .o_rec_ready      (rec_ready),
-      .i_rec_addr       (i_desc.heap_base + (AXI_AW'(rec_chunk) << 6) + AXI_AW'({pair_r, 5'd0})),
+      .i_rec_addr       (rec_addr),
       .i_rec_data       (i_bin.rec),
       .i_lane_valid     (lane_wr_valid),
       .o_lane_ready     (lane_wr_ready),
@@ -462,147 +340,10 @@ module hy_list_manager
 
   assign o_axi_err = wr_err || (i_r_valid && i_r.resp[1]);
 
-  // ==========================================================================
-  // Flush and pass reset
-  // ==========================================================================
-
-  logic reset_started_r;
-
-  assign map_clear = (state_r == ST_RESET) && !reset_started_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      state_r           <= ST_STOP;
-      flush_idx_r       <= '0;
-      reset_started_r   <= 1'b0;
-      o_flush_done      <= 1'b0;
-      o_pass_reset_done <= 1'b0;
-    end else begin
-      o_flush_done      <= 1'b0;
-      o_pass_reset_done <= 1'b0;
-      case (state_r)
-        ST_DRAIN: begin
-          if (!lk_valid_r && q_empty && app_idle) begin
-            state_r     <= ST_WALK;
-            flush_idx_r <= '0;
-          end
-        end
-        ST_WALK: begin
-          if (flush_invalidate) begin
-            flush_idx_r <= flush_idx_r + 1'b1;
-            if (walk_last) begin
-              state_r <= ST_WAIT;
-            end
-          end
-        end
-        ST_WAIT: begin
-          if (app_idle && wr_idle && !drop_valid && !drop_stage_r) begin
-            state_r      <= ST_STOP;
-            o_flush_done <= 1'b1;
-          end
-        end
-        ST_RESET: begin
-          reset_started_r <= 1'b1;
-          if (reset_started_r && !map_clear_busy) begin
-            state_r           <= ST_BIN;
-            reset_started_r   <= 1'b0;
-            o_pass_reset_done <= 1'b1;
-          end
-        end
-        default: begin
-          if (i_pass_reset) begin
-            state_r <= ST_RESET;
-          end else if (i_flush_req) begin
-            state_r <= ST_DRAIN;
-          end
-        end
-      endcase
-    end
-  end
-
-  // ==========================================================================
-  // Counter events
-  // ==========================================================================
-
-  // An accepted entry is always written, so it counts at acceptance
-  always_comb begin
-    o_events = '0;
-    for (int e = 0; e < 2; e++) begin
-      if (accept && i_bin.ent_valid[e]) begin
-        if (i_bin.ent_group[e]) begin
-          o_events.group_entries = o_events.group_entries + 2'd1;
-        end else begin
-          o_events.tile_entries = o_events.tile_entries + 2'd1;
-        end
-      end
-    end
-  end
-
 `ifndef SYNTHESIS
-  // The descriptor may change between frames, so only binning is checked
-  property p_ptr_in_heap;
-    @(posedge i_clk) disable iff (!i_rst_n) state_r == ST_BIN |-> ptr_r <= heap_chunks;
-  endproperty
-  assert property (p_ptr_in_heap);
-
-  // Allocations never outrun their reservations
-  property p_alloc_reserved;
-    @(posedge i_clk) disable iff (!i_rst_n) take |-> RSV_W'(take_entries) <= reserved_r;
-  endproperty
-  assert property (p_alloc_reserved);
-
-  property p_exhausted_holds;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      exhausted_r && state_r != ST_RESET && !i_frame_start |=> exhausted_r;
-  endproperty
-  assert property (p_exhausted_holds);
-
-  // The record flag may rise on a held beat when binning resumes
-  hy_bin_t bin_held;
-  hy_bin_t bin_last_r;
-  logic    bin_rec_last_r;
-  logic    bin_wait_r;
-  logic    bin_held_ok;
-
-  always_comb begin
-    bin_held           = i_bin;
-    bin_held.rec_valid = 1'b0;
-  end
-
-  always_ff @(posedge i_clk) begin
-    bin_wait_r     <= i_rst_n && i_bin_valid && !o_bin_ready && !exhausted_r && state_r == ST_BIN;
-    bin_last_r     <= bin_held;
-    bin_rec_last_r <= i_bin.rec_valid;
-  end
-
-  assign bin_held_ok = i_bin_valid && bin_held == bin_last_r && (i_bin.rec_valid || !bin_rec_last_r);
-
-  property p_bin_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) bin_wait_r |-> bin_held_ok;
-  endproperty
-  assert property (p_bin_stable);
-
-  property p_no_beat_while_stopped;
-    @(posedge i_clk) disable iff (!i_rst_n) o_bin_ready |-> state_r == ST_BIN;
-  endproperty
-  assert property (p_no_beat_while_stopped);
-
-  property p_flush_drained;
-    @(posedge i_clk) disable iff (!i_rst_n) o_flush_done |-> reserved_r == '0;
-  endproperty
-  assert property (p_flush_drained);
-
-  property p_entries_on_accept;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      (o_events.tile_entries != '0 || o_events.group_entries != '0) |-> accept;
-  endproperty
-  assert property (p_entries_on_accept);
-
-  property p_entries_per_beat;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      ({1'b0, o_events.tile_entries} + {1'b0, o_events.group_entries}) == 3'(beat_entries & {2{accept}});
-  endproperty
-  assert property (p_entries_per_beat);
+  // ==========================================================================
+  // Memory checks
+  // ==========================================================================
 
   // --------------------------------------------------------------------------
   // Header refills against outstanding writes
@@ -784,43 +525,14 @@ module hy_list_manager
   // Formal properties, simulation form
   // ==========================================================================
 
-  // The bump pointer only rises within a pass and stays in the heap, a
-  // link names a chunk handed out with it, and a flush ends with every
-  // accepted entry appended and every write answered
-  property p_formal_ptr_rises;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      state_r != ST_RESET && !i_frame_start |=> ptr_r >= $past(
-        ptr_r
-    );
-  endproperty
-  assert property (p_formal_ptr_rises);
-
-  property p_formal_record_in_heap;
-    @(posedge i_clk) disable iff (!i_rst_n) accept && rec_alloc |-> ptr_r < heap_chunks;
-  endproperty
-  assert property (p_formal_record_in_heap);
-
-  property p_formal_list_in_heap;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      take && (take_alloc != '0) |->
-        ({1'b0, ptr_r} + (CHUNK_W + 1)'(accept && rec_alloc) + (CHUNK_W + 1)'(take_alloc))
-        <= {1'b0, heap_chunks};
-  endproperty
-  assert property (p_formal_list_in_heap);
-
+  // A link names a chunk handed out with it
   for (genvar l = 0; l < 2; l++) begin : g_formal_link
     property p_formal_link_new;
       @(posedge i_clk) disable iff (!i_rst_n)
-        take && u_append.lane_link[l] |-> u_append.lane_chunk[l] >= ptr_r;
+        take && u_append.lane_link[l] |-> u_append.lane_chunk[l] >= chunks_used;
     endproperty
     assert property (p_formal_link_new);
   end
-
-  property p_formal_flush_empty;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      o_flush_done |-> (reserved_r == '0) && q_empty && !lk_valid_r && app_idle && wr_idle;
-  endproperty
-  assert property (p_formal_flush_empty);
 `endif
 
 endmodule

@@ -217,34 +217,22 @@ module hy_resolve_writeback
   // Segment merge
   // ==========================================================================
 
-  // Each source's marker follows its own segments, so o_tile_done still
-  // means that every write of that tile has been issued
-  logic    [SOURCES-1:0] grant;
-  logic                  merge_valid;
-  logic                  merge_ready;
-  wb_seg_t               merge_seg;
+  logic    merge_valid;
+  logic    merge_ready;
+  wb_seg_t merge_seg;
 
-  hy_arb_rr #(
-      .N(SOURCES)
-  ) u_merge_arb (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_req  (seg_valid),
-      .i_take (merge_ready),
-      .o_grant(grant)
+  hy_resolve_writeback_merge #(
+      .SOURCES(SOURCES)
+  ) u_merge (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_seg_valid  (seg_valid),
+      .o_seg_ready  (seg_ready),
+      .i_seg        (seg),
+      .o_merge_valid(merge_valid),
+      .i_merge_ready(merge_ready),
+      .o_merge_seg  (merge_seg)
   );
-
-  always_comb begin
-    merge_seg = '0;
-    for (int s = 0; s < SOURCES; s++) begin
-      if (grant[s]) begin
-        merge_seg = seg[s];
-      end
-    end
-  end
-
-  assign merge_valid = (seg_valid != '0);
-  assign seg_ready   = merge_ready ? grant : '0;
 
   // ==========================================================================
   // AXI writes and reloads
@@ -351,13 +339,6 @@ module hy_resolve_writeback
     @(posedge i_clk) disable iff (!i_rst_n) o_idle |-> buf_empty && full == '0;
   endproperty
   assert property (p_idle_empty);
-
-  property p_one_segment;
-    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-        seg_valid & seg_ready
-    );
-  endproperty
-  assert property (p_one_segment);
 
   property p_tile_end_claimed;
     @(posedge i_clk) disable iff (!i_rst_n) i_tile_end_valid |-> !released_r[i_tile_end.buf_id];

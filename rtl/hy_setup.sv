@@ -27,11 +27,12 @@ module hy_setup
   localparam int NR_P_W = N_W + RECIP_W + 1;
 
   // ==========================================================================
-  // Carried item
+  // Carried item and pipeline flags
   // ==========================================================================
 
   logic            adv;
-  logic            valid_r      [STAGES];
+  logic            skid_valid;
+  logic            out_valid;
   hy_setup_carry_t carry_in;
   // Each stage reads only part of its tap
   /* verilator lint_off UNUSEDSIGNAL */
@@ -41,14 +42,6 @@ module hy_setup
   hy_setup_carry_t carry_box;
   hy_setup_carry_t carry_out;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // The pipeline advances on its own registers. An item that the rasterizer
-  // does not take is parked in the skid register, so the rasterizer's ready,
-  // which arrives late, never reaches the wide stage enables.
-  logic            skid_valid;
-
-  assign adv          = !valid_r[ST_OUT] || !skid_valid;
-  assign o_work_ready = adv && i_rst_n;
 
   always_comb begin
     carry_in.kind_end   = i_work.kind_end;
@@ -63,19 +56,6 @@ module hy_setup
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int s = 0; s < STAGES; s++) begin
-        valid_r[s] <= 1'b0;
-      end
-    end else if (adv) begin
-      valid_r[0] <= i_work_valid;
-      for (int s = 1; s < STAGES; s++) begin
-        valid_r[s] <= valid_r[s-1];
-      end
-    end
-  end
-
   hy_setup_carry u_carry (
       .i_clk   (i_clk),
       .i_en    (adv),
@@ -87,33 +67,38 @@ module hy_setup
       .o_out   (carry_out)
   );
 
-  // ==========================================================================
-  // Helpers
-  // ==========================================================================
-
-  function automatic logic signed [DIFF_W-1:0] vdiff(logic [VTX_W-1:0] b, logic [VTX_W-1:0] a);
-    return $signed({1'b0, b}) - $signed({1'b0, a});
-  endfunction
-
-  function automatic logic signed [DZ_W-1:0] zdiff(logic [DEPTH_W-1:0] b, logic [DEPTH_W-1:0] a);
-    return $signed({1'b0, b}) - $signed({1'b0, a});
-  endfunction
-
-  function automatic logic [VTX_W-1:0] tile_origin(logic [TILE_COORD_W-1:0] t);
-    return VTX_W'({t, {(TILE_LOG2 + COORD_FRAC) {1'b0}}});
-  endfunction
-
-  // ==========================================================================
-  // Area reciprocal
-  // ==========================================================================
-
   logic               area_swap;
   logic               area_zero;
   logic [        5:0] area_lead;
   logic [RECIP_W-1:0] recip2_r;
-  logic               swap_r    [STAGES];
-  logic               zero_r    [STAGES];
-  logic [        5:0] lead_r    [STAGES];
+  logic               normal_swap;
+  logic [        5:0] grad_lead;
+  logic               box_swap;
+  logic               out_swap;
+  logic               out_zero;
+
+  hy_setup_flags u_flags (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_work_valid (i_work_valid),
+      .o_work_ready (o_work_ready),
+      .i_skid_valid (skid_valid),
+      .o_adv        (adv),
+      .i_area_swap  (area_swap),
+      .i_area_zero  (area_zero),
+      .i_area_lead  (area_lead),
+      .i_recip      (recip2_r),
+      .o_normal_swap(normal_swap),
+      .o_grad_lead  (grad_lead),
+      .o_box_swap   (box_swap),
+      .o_swap       (out_swap),
+      .o_zero       (out_zero),
+      .o_valid      (out_valid)
+  );
+
+  // ==========================================================================
+  // Area reciprocal
+  // ==========================================================================
 
   hy_setup_recip u_recip (
       .i_clk  (i_clk),
@@ -126,48 +111,71 @@ module hy_setup
       .o_recip(recip2_r)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (adv) begin
-      swap_r[ST_ABS+1]  <= area_swap;
-      zero_r[ST_ABS+1]  <= area_zero;
-      lead_r[ST_NORM+1] <= area_lead;
-      for (int s = ST_ABS + 2; s < STAGES; s++) begin
-        swap_r[s] <= swap_r[s-1];
-        zero_r[s] <= zero_r[s-1];
-      end
-      for (int s = ST_NORM + 2; s <= ST_NR; s++) begin
-        lead_r[s] <= lead_r[s-1];
-      end
-    end
-  end
-
-
   // ==========================================================================
-  // Depth normals
+  // Differences, normals and gradient saturation
   // ==========================================================================
 
-  logic signed [  DZ_W-1:0] dz1_r;
-  logic signed [  DZ_W-1:0] dz2_r;
-  logic signed [DIFF_W-1:0] ndx1_r;
-  logic signed [DIFF_W-1:0] ndy1_r;
-  logic signed [DIFF_W-1:0] ndx2_r;
-  logic signed [DIFF_W-1:0] ndy2_r;
+  logic signed [       DZ_W-1:0]             dz1;
+  logic signed [       DZ_W-1:0]             dz2;
+  logic signed [     DIFF_W-1:0]             ndx1;
+  logic signed [     DIFF_W-1:0]             ndy1;
+  logic signed [     DIFF_W-1:0]             ndx2;
+  logic signed [     DIFF_W-1:0]             ndy2;
+  logic signed [DZ_W+DIFF_W-1:0]             nx_pos;
+  logic signed [DZ_W+DIFF_W-1:0]             nx_neg;
+  logic signed [DZ_W+DIFF_W-1:0]             ny_pos;
+  logic signed [DZ_W+DIFF_W-1:0]             ny_neg;
+  logic signed [        N_W-1:0]             nx;
+  logic signed [        N_W-1:0]             ny;
+  logic signed [     NR_P_W-1:0]             nxr;
+  logic signed [     NR_P_W-1:0]             nyr;
+  logic signed [     GRAD_W-1:0]             plane_grad_x;
+  logic signed [     GRAD_W-1:0]             plane_grad_y;
+  logic signed [     GRAD_W-1:0]             grad_x;
+  logic signed [     GRAD_W-1:0]             grad_y;
+  logic signed [     DIFF_W-1:0]             rx0;
+  logic signed [     DIFF_W-1:0]             ry0;
+  logic        [            2:0][DIFF_W-1:0] edx;
+  logic        [            2:0][DIFF_W-1:0] edy;
+  logic        [            2:0][DIFF_W-1:0] erx;
+  logic        [            2:0][DIFF_W-1:0] ery;
 
-  always_ff @(posedge i_clk) begin
-    if (adv) begin
-      dz1_r  <= zdiff(carry_normal.z[1], carry_normal.z[0]);
-      dz2_r  <= zdiff(carry_normal.z[2], carry_normal.z[0]);
-      ndx1_r <= vdiff(carry_normal.x[1], carry_normal.x[0]);
-      ndy1_r <= vdiff(carry_normal.y[1], carry_normal.y[0]);
-      ndx2_r <= vdiff(carry_normal.x[2], carry_normal.x[0]);
-      ndy2_r <= vdiff(carry_normal.y[2], carry_normal.y[0]);
-    end
-  end
+  hy_setup_terms u_terms (
+      .i_clk         (i_clk),
+      .i_en          (adv),
+      .i_normal      (carry_normal),
+      .i_grad        (carry_grad),
+      .i_swap        (normal_swap),
+      .i_lead        (grad_lead),
+      .o_dz1         (dz1),
+      .o_dz2         (dz2),
+      .o_ndx1        (ndx1),
+      .o_ndy1        (ndy1),
+      .o_ndx2        (ndx2),
+      .o_ndy2        (ndy2),
+      .i_nx_pos      (nx_pos),
+      .i_nx_neg      (nx_neg),
+      .i_ny_pos      (ny_pos),
+      .i_ny_neg      (ny_neg),
+      .o_nx          (nx),
+      .o_ny          (ny),
+      .i_nxr         (nxr),
+      .i_nyr         (nyr),
+      .o_plane_grad_x(plane_grad_x),
+      .o_plane_grad_y(plane_grad_y),
+      .o_grad_x      (grad_x),
+      .o_grad_y      (grad_y),
+      .o_rx0         (rx0),
+      .o_ry0         (ry0),
+      .o_edx         (edx),
+      .o_edy         (edy),
+      .o_erx         (erx),
+      .o_ery         (ery)
+  );
 
-  logic signed [DZ_W+DIFF_W-1:0] nx_pos;
-  logic signed [DZ_W+DIFF_W-1:0] nx_neg;
-  logic signed [DZ_W+DIFF_W-1:0] ny_pos;
-  logic signed [DZ_W+DIFF_W-1:0] ny_neg;
+  // ==========================================================================
+  // Depth normal multipliers
+  // ==========================================================================
 
   hy_setup_mul #(
       .A_W(DZ_W),
@@ -175,8 +183,8 @@ module hy_setup
   ) u_mul_nx_pos (
       .i_clk(i_clk),
       .i_en (adv),
-      .i_a  (dz1_r),
-      .i_b  (ndy2_r),
+      .i_a  (dz1),
+      .i_b  (ndy2),
       .o_p  (nx_pos)
   );
 
@@ -186,8 +194,8 @@ module hy_setup
   ) u_mul_nx_neg (
       .i_clk(i_clk),
       .i_en (adv),
-      .i_a  (dz2_r),
-      .i_b  (ndy1_r),
+      .i_a  (dz2),
+      .i_b  (ndy1),
       .o_p  (nx_neg)
   );
 
@@ -197,8 +205,8 @@ module hy_setup
   ) u_mul_ny_pos (
       .i_clk(i_clk),
       .i_en (adv),
-      .i_a  (dz2_r),
-      .i_b  (ndx1_r),
+      .i_a  (dz2),
+      .i_b  (ndx1),
       .o_p  (ny_pos)
   );
 
@@ -208,28 +216,14 @@ module hy_setup
   ) u_mul_ny_neg (
       .i_clk(i_clk),
       .i_en (adv),
-      .i_a  (dz1_r),
-      .i_b  (ndx2_r),
+      .i_a  (dz1),
+      .i_b  (ndx2),
       .o_p  (ny_neg)
   );
 
-  // Swapping v1 and v2 negates both normals
-  logic signed [N_W-1:0] nx_r;
-  logic signed [N_W-1:0] ny_r;
-
-  always_ff @(posedge i_clk) begin
-    if (adv) begin
-      nx_r <= swap_r[ST_R2-1] ? N_W'(nx_neg) - N_W'(nx_pos) : N_W'(nx_pos) - N_W'(nx_neg);
-      ny_r <= swap_r[ST_R2-1] ? N_W'(ny_neg) - N_W'(ny_pos) : N_W'(ny_pos) - N_W'(ny_neg);
-    end
-  end
-
   // ==========================================================================
-  // Gradients
+  // Gradient multipliers
   // ==========================================================================
-
-  logic signed [NR_P_W-1:0] nxr;
-  logic signed [NR_P_W-1:0] nyr;
 
   hy_setup_mul #(
       .A_W(N_W),
@@ -237,7 +231,7 @@ module hy_setup
   ) u_mul_gx (
       .i_clk(i_clk),
       .i_en (adv),
-      .i_a  (nx_r),
+      .i_a  (nx),
       .i_b  ($signed({1'b0, recip2_r})),
       .o_p  (nxr)
   );
@@ -248,73 +242,14 @@ module hy_setup
   ) u_mul_gy (
       .i_clk(i_clk),
       .i_en (adv),
-      .i_a  (ny_r),
+      .i_a  (ny),
       .i_b  ($signed({1'b0, recip2_r})),
       .o_p  (nyr)
   );
 
-  localparam logic signed [GRAD_W-1:0] GRAD_MAX = GRAD_W'((64'sd1 <<< (GRAD_W - 1)) - 1);
-
-  function automatic logic signed [GRAD_W-1:0] grad_sat(logic signed [NR_P_W-1:0] prod,
-                                                        logic [5:0] shift);
-    logic signed [NR_P_W-1:0] scaled;
-    scaled = prod >>> (shift + 6'd8);
-    if (scaled > NR_P_W'(GRAD_MAX)) begin
-      return GRAD_MAX;
-    end else if (scaled < -NR_P_W'(GRAD_MAX)) begin
-      return -GRAD_MAX;
-    end
-    return scaled[GRAD_W-1:0];
-  endfunction
-
-  logic signed [GRAD_W-1:0] grad_x_r[STAGES];
-  logic signed [GRAD_W-1:0] grad_y_r[STAGES];
-
-  always_ff @(posedge i_clk) begin
-    if (adv) begin
-      grad_x_r[ST_GRAD] <= grad_sat(nxr, lead_r[ST_NR]);
-      grad_y_r[ST_GRAD] <= grad_sat(nyr, lead_r[ST_NR]);
-      for (int s = ST_GRAD + 1; s < STAGES; s++) begin
-        grad_x_r[s] <= grad_x_r[s-1];
-        grad_y_r[s] <= grad_y_r[s-1];
-      end
-    end
-  end
-
   // ==========================================================================
-  // Plane at the tile origin
+  // Edge multipliers
   // ==========================================================================
-
-  logic signed [DIFF_W-1:0] rx0_r;
-  logic signed [DIFF_W-1:0] ry0_r;
-
-  always_ff @(posedge i_clk) begin
-    if (adv) begin
-      rx0_r <= vdiff(tile_origin(carry_grad.info.tile.x), carry_grad.x[0]);
-      ry0_r <= vdiff(tile_origin(carry_grad.info.tile.y), carry_grad.y[0]);
-    end
-  end
-
-  // ==========================================================================
-  // Edges at the tile origin
-  // ==========================================================================
-
-  // The edges start in the stage of the gradients
-  logic signed [DIFF_W-1:0] edx_r[3];
-  logic signed [DIFF_W-1:0] edy_r[3];
-  logic signed [DIFF_W-1:0] erx_r[3];
-  logic signed [DIFF_W-1:0] ery_r[3];
-
-  always_ff @(posedge i_clk) begin
-    if (adv) begin
-      for (int k = 0; k < 3; k++) begin
-        edx_r[k] <= vdiff(carry_grad.x[(k+1)%3], carry_grad.x[k]);
-        edy_r[k] <= vdiff(carry_grad.y[(k+1)%3], carry_grad.y[k]);
-        erx_r[k] <= vdiff(tile_origin(carry_grad.info.tile.x), carry_grad.x[k]);
-        ery_r[k] <= vdiff(tile_origin(carry_grad.info.tile.y), carry_grad.y[k]);
-      end
-    end
-  end
 
   logic [2:0][2*DIFF_W-1:0] edge_a;
   logic [2:0][2*DIFF_W-1:0] edge_b;
@@ -326,8 +261,8 @@ module hy_setup
     ) u_mul_ea (
         .i_clk(i_clk),
         .i_en (adv),
-        .i_a  (edx_r[k]),
-        .i_b  (ery_r[k]),
+        .i_a  (edx[k]),
+        .i_b  (ery[k]),
         .o_p  (edge_a[k])
     );
 
@@ -337,8 +272,8 @@ module hy_setup
     ) u_mul_eb (
         .i_clk(i_clk),
         .i_en (adv),
-        .i_a  (edy_r[k]),
-        .i_b  (erx_r[k]),
+        .i_a  (edy[k]),
+        .i_b  (erx[k]),
         .o_p  (edge_b[k])
     );
   end
@@ -355,40 +290,22 @@ module hy_setup
       .i_height      (i_desc.height),
       .i_box_carry   (carry_box),
       .i_carry       (carry_out),
-      .i_box_swap    (swap_r[ST_GPROD-1]),
-      .i_swap        (swap_r[ST_GPROD]),
-      .i_plane_grad_x(grad_x_r[ST_GRAD]),
-      .i_plane_grad_y(grad_y_r[ST_GRAD]),
-      .i_rx0         (rx0_r),
-      .i_ry0         (ry0_r),
-      .i_zero        (zero_r[ST_GPROD]),
+      .i_box_swap    (box_swap),
+      .i_swap        (out_swap),
+      .i_plane_grad_x(plane_grad_x),
+      .i_plane_grad_y(plane_grad_y),
+      .i_rx0         (rx0),
+      .i_ry0         (ry0),
+      .i_zero        (out_zero),
       .i_edge_a      (edge_a),
       .i_edge_b      (edge_b),
-      .i_grad_x      (grad_x_r[ST_GPROD]),
-      .i_grad_y      (grad_y_r[ST_GPROD]),
-      .i_valid       (valid_r[ST_OUT]),
+      .i_grad_x      (grad_x),
+      .i_grad_y      (grad_y),
+      .i_valid       (out_valid),
       .o_skid_valid  (skid_valid),
       .o_setup_valid (o_setup_valid),
       .i_setup_ready (i_setup_ready),
       .o_setup       (o_setup)
   );
-
-`ifndef SYNTHESIS
-  // ==========================================================================
-  // Assertions
-  // ==========================================================================
-
-  property p_work_ready_follows;
-    @(posedge i_clk) disable iff (!i_rst_n) (skid_valid && valid_r[ST_OUT]) |-> !o_work_ready;
-  endproperty
-  assert property (p_work_ready_follows);
-
-  property p_recip_range;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      (valid_r[ST_R2] && !zero_r[ST_R2]) |-> (recip2_r > RECIP_W'(1 << 22));
-  endproperty
-  assert property (p_recip_range)
-  else $error("reciprocal %0d out of range", recip2_r);
-`endif
 
 endmodule

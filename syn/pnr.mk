@@ -85,6 +85,16 @@ PNR_TABLE_hy_depth_stencil_late           := hy_depth_stencil_late large LANE_CO
 PNR_TABLE_hy_depth_stencil_bounds         := hy_depth_stencil_bounds large BUFFERS=1
 PNR_TABLE_hy_depth_stencil_mem            := hy_depth_stencil_mem large WR_N=5
 
+# Logic from the unit top levels
+PNR_TABLE_hy_setup_flags                := hy_setup_flags large
+PNR_TABLE_hy_setup_terms                := hy_setup_terms large
+PNR_TABLE_hy_setup_terms_small          := hy_setup_terms small
+PNR_TABLE_hy_list_manager_control       := hy_list_manager_control large
+PNR_TABLE_hy_binner_stream              := hy_binner_stream large
+PNR_TABLE_hy_raster_block_queue         := hy_fifo large WIDTH=25 DEPTH=8
+PNR_TABLE_hy_raster_block_queue_small   := hy_fifo small WIDTH=23 DEPTH=8
+PNR_TABLE_hy_resolve_writeback_merge    := hy_resolve_writeback_merge large
+
 # Utilization of the standard cells in the core, where a block's wide ports
 # or dense wiring leave detailed routing with violations at the default of
 # syn/config.mk. PNR_UTIL on the command line overrides it.

@@ -365,7 +365,7 @@ bind hy_list_manager hy_cover_list_manager u_cover_list_manager (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
     .i_frame_start(i_frame_start),
-    .i_exhausted  (exhausted_r),
+    .i_exhausted  (o_exhausted),
     .i_accept     (accept),
     .i_bin_valid  (i_bin_valid),
     .i_rec_valid  (i_bin.rec_valid)

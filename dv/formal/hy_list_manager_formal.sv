@@ -156,8 +156,8 @@ module hy_list_manager_formal
   assign in_key[1] = {bin_beat.ent_group[1], bin_beat.ent_index[1]};
 
   // Unit states by code: stopped 0, binning 1, pass reset 5
-  assign binning = (u_dut.state_r == 3'd1);
-  assign stopped = (u_dut.state_r == 3'd0);
+  assign binning = (u_dut.u_control.state_r == 3'd1);
+  assign stopped = (u_dut.u_control.state_r == 3'd0);
 
   // The narrow tasks run one pass, which the first pass reset starts, and
   // the flush tasks take one beat in it
@@ -238,7 +238,7 @@ module hy_list_manager_formal
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || (u_dut.state_r == 3'd5)) begin
+    if (!i_rst_n || (u_dut.u_control.state_r == 3'd5)) begin
       listed_r <= '0;
     end else begin
       for (int l = 0; l < 2; l++) begin
@@ -383,14 +383,14 @@ module hy_list_manager_formal
   logic                pass_start;
   logic [CHUNK_W-1:0]  list_base;
 
-  assign pass_start = (u_dut.state_r == 3'd5) || i_frame_start;
-  assign rec_take   = u_dut.accept && u_dut.rec_alloc;
-  assign list_base  = u_dut.ptr_r + CHUNK_W'(rec_take);
+  assign pass_start = (u_dut.u_control.state_r == 3'd5) || i_frame_start;
+  assign rec_take   = u_dut.accept && u_dut.u_control.rec_alloc;
+  assign list_base  = u_dut.u_control.ptr_r + CHUNK_W'(rec_take);
 
   always_comb begin
     allocate = '0;
     if (rec_take) begin
-      allocate[HEAP_W'(u_dut.ptr_r)] = 1'b1;
+      allocate[HEAP_W'(u_dut.u_control.ptr_r)] = 1'b1;
     end
     if (u_dut.take) begin
       for (int k = 0; k < 2; k++) begin
@@ -408,7 +408,7 @@ module hy_list_manager_formal
     end else begin
       allocated_r <= allocated_r | allocate;
       if (rec_take) begin
-        record_r[HEAP_W'(u_dut.ptr_r)] <= 1'b1;
+        record_r[HEAP_W'(u_dut.u_control.ptr_r)] <= 1'b1;
       end
     end
   end
@@ -425,7 +425,7 @@ module hy_list_manager_formal
       accepted_r <= '0;
       appended_r <= '0;
     end else begin
-      accepted_r <= accepted_r + CNT_W'(u_dut.accept ? u_dut.beat_entries : 2'd0);
+      accepted_r <= accepted_r + CNT_W'(u_dut.accept ? u_dut.u_control.beat_entries : 2'd0);
       appended_r <= appended_r + CNT_W'(u_dut.take ? u_dut.take_entries : 2'd0);
     end
   end
@@ -451,7 +451,7 @@ module hy_list_manager_formal
       // No chunk is handed out twice in a pass, and none past the heap
       assert ((allocate & allocated_r) == '0);
       if (rec_take) begin
-        assert (u_dut.ptr_r < u_dut.heap_chunks);
+        assert (u_dut.u_control.ptr_r < u_dut.heap_chunks);
       end
       if (u_dut.take && (u_dut.take_alloc != '0)) begin
         assert ((list_base + CHUNK_W'(u_dut.take_alloc)) <= u_dut.heap_chunks);

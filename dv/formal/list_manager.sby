@@ -59,6 +59,7 @@ hy_list_manager_tags.sv
 hy_list_manager_append.sv
 hy_list_manager_wr.sv
 hy_list_manager_queue.sv
+hy_list_manager_control.sv
 hy_list_manager.sv
 hy_list_manager_formal.sv
 
@@ -77,5 +78,6 @@ rtl/hy_list_manager_tags.sv
 rtl/hy_list_manager_append.sv
 rtl/hy_list_manager_wr.sv
 rtl/hy_list_manager_queue.sv
+rtl/hy_list_manager_control.sv
 rtl/hy_list_manager.sv
 dv/formal/hy_list_manager_formal.sv

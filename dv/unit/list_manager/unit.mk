@@ -8,7 +8,7 @@ LM_RTL    := rtl/hy_pkg.sv rtl/hy_fifo.sv rtl/hy_arb_rr.sv rtl/hy_ram_1r1w.sv \
              $(wildcard rtl/macros/*.sv) rtl/hy_list_manager_pkg.sv \
              rtl/hy_list_manager_map.sv rtl/hy_list_manager_tags.sv \
              rtl/hy_list_manager_append.sv rtl/hy_list_manager_wr.sv \
-             rtl/hy_list_manager_queue.sv \
+             rtl/hy_list_manager_queue.sv rtl/hy_list_manager_control.sv \
              rtl/hy_list_manager.sv $(LM_DIR)/tb_list_manager_top.sv
 LM_SRCS   := $(LM_DIR)/tb_list_manager.cpp
 LM_VFLAGS := --cc --exe --build -O2 --assert --x-assign unique --x-initial unique \
