@@ -85,7 +85,7 @@ PNR_TABLE_hy_depth_stencil_late           := hy_depth_stencil_late large LANE_CO
 PNR_TABLE_hy_depth_stencil_bounds         := hy_depth_stencil_bounds large BUFFERS=1
 PNR_TABLE_hy_depth_stencil_mem            := hy_depth_stencil_mem large WR_N=5
 
-# Logic from the unit top levels
+# Unit top-level logic
 PNR_TABLE_hy_setup_flags                := hy_setup_flags large
 PNR_TABLE_hy_setup_terms                := hy_setup_terms large
 PNR_TABLE_hy_setup_terms_small          := hy_setup_terms small
