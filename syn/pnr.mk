@@ -89,6 +89,7 @@ PNR_TABLE_hy_depth_stencil_mem            := hy_depth_stencil_mem large WR_N=5
 PNR_TABLE_hy_setup_flags                := hy_setup_flags large
 PNR_TABLE_hy_setup_terms                := hy_setup_terms large
 PNR_TABLE_hy_setup_terms_small          := hy_setup_terms small
+PNR_TABLE_hy_setup_mul_22x22            := hy_setup_mul large A_W=22 B_W=22
 PNR_TABLE_hy_list_manager_control       := hy_list_manager_control large
 PNR_TABLE_hy_binner_stream              := hy_binner_stream large
 PNR_TABLE_hy_raster_block_queue         := hy_fifo large WIDTH=25 DEPTH=8
