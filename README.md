@@ -187,7 +187,7 @@ removed a 324 ps miss of the unit. No change adds a clock of latency. The
 `make measure` figures above come from the CI run after the layout split
 below (commit cf0664e).
 
-For layout, the units were then split into 62 blocks of at most about
+For layout, the units were then split into 71 blocks of at most about
 40,000 cells (Layout, below). The split moved logic between modules and
 kept every result of the top-level cases, and their clock counts except
 where the tile scheduler now registers its list returns, but it moved the
@@ -308,13 +308,10 @@ describes the flow, the runs and their commits.
 | `hy_depth_stencil_bounds` | coarse bounds, 1 buffer | BUFFERS=1 | 31,861 | not run | 0 | - | - | - | - | - | - |
 | `hy_depth_stencil_mem` | tile buffer RAMs, full size | WR_N=5 | 34,219 | not run | 64 | - | - | - | - | - | - |
 
-The following parts are in no block, because they lie in a unit's own top
-level beside its submodules: the top level of `hy_setup` (8,793 cells of
-pipeline flags, vertex differences and gradient saturation), of
-`hy_list_manager` (1,722 cells of heap reservation, lookup and flush
-control), of `hy_raster` (1,159 cells, the block queue), of `hy_binner`
-outside the emitter, and of `hy_resolve_writeback` (segment arbitration).
-`hy_tbr_top` holds only wiring.
+The logic of the units' own top levels lies in submodules of its own,
+which are the last nine blocks of the table, so every unit top is
+instances and wiring, with at most five gates (`o_axi_err`, `o_idle`,
+`slot_take`). `hy_tbr_top` holds only wiring.
 
 ### Gate-level checks
 
@@ -361,9 +358,7 @@ runs and reports without failing. Both lists are empty at present.
    alone now has +150.6 ps, but the joined design was not synthesized
    again.
    `hy_control_small` is 40,691 cells before layout, just above the 40,000
-   of a block. Parts of five units are in no block: the top levels of
-   `hy_setup` (8,793 cells), `hy_list_manager` (1,722), `hy_raster`
-   (1,159), `hy_binner` outside its emitter and `hy_resolve_writeback`.
+   of a block.
    Several blocks carry a render state table or wide bank ports, so their
    dies are set by their pins, `hy_quad_order_reserve` the most (13,132
    port bits). The gate-level checks ran on the small build's netlist from
