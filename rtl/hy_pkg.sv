@@ -246,15 +246,34 @@ package hy_pkg;
 
   typedef hy_state_t [STATES-1:0] hy_state_table_t;
 
-  // Late test is needed when the shader can change the depth outcome.
-  // Helpers take whole fields and read part of them.
+  // Render state fields of the late test choice
+  typedef struct packed {
+    logic shader_may_discard;
+    logic shader_writes_depth;
+    logic stencil_en;
+    logic depth_write;
+    logic depth_test;
+  } hy_late_fields_t;
+
+  // Helpers take whole fields and read part of them
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic state_needs_late(hy_state_t st);
+  function automatic hy_late_fields_t late_fields(hy_state_t st);
+    hy_late_fields_t fields;
+    fields.shader_may_discard  = st.shader_may_discard;
+    fields.shader_writes_depth = st.shader_writes_depth;
+    fields.stencil_en          = st.stencil_en;
+    fields.depth_write         = st.depth_write;
+    fields.depth_test          = st.depth_test;
+    return fields;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Late test is needed when the shader can change the depth outcome
+  function automatic logic state_needs_late(hy_late_fields_t st);
     logic ds_writes;
     ds_writes = (st.depth_test && st.depth_write) || st.stencil_en;
     return st.shader_writes_depth || (st.shader_may_discard && ds_writes);
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
   // Frame descriptor

@@ -62,19 +62,27 @@ module hy_quad_order
   // Reservation
   // ==========================================================================
 
-  logic [RELEASES-1:0]                  release_valid;
-  logic [RELEASES-1:0][   TAG_BITS-1:0] release_tag;
-  logic [   LANES-1:0]                  up_valid;
-  logic [   LANES-1:0][      BUF_W-1:0] up_buf;
-  logic [   LANES-1:0][BLOCK_IDX_W-1:0] up_block;
-  logic [   LANES-1:0]                  up_late;
+  logic            [RELEASES-1:0]                  release_valid;
+  logic            [RELEASES-1:0][   TAG_BITS-1:0] release_tag;
+  logic            [   LANES-1:0]                  up_valid;
+  logic            [   LANES-1:0][      BUF_W-1:0] up_buf;
+  logic            [   LANES-1:0][BLOCK_IDX_W-1:0] up_block;
+  logic            [   LANES-1:0]                  up_late;
+
+  // The reservation reads five fields of each render state, so only those
+  // cross into it
+  hy_late_fields_t [  STATES-1:0]                  state_late;
+
+  for (genvar s = 0; s < STATES; s++) begin : g_state_late
+    assign state_late[s] = late_fields(i_state_table[s]);
+  end
 
   hy_quad_order_reserve #(
       .TAG_COUNT(TAG_COUNT)
   ) u_reserve (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .i_state_table     (i_state_table),
+      .i_state_late      (state_late),
       .i_quad_valid      (i_quad_valid),
       .o_quad_ready      (o_quad_ready),
       .i_quad            (i_quad),

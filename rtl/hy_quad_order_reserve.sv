@@ -11,9 +11,9 @@ module hy_quad_order_reserve
     localparam int INDEX_W   = $clog2(LANE_TAGS),
     localparam int RELEASES  = 2 * LANES
 ) (
-    input logic            i_clk,
-    input logic            i_rst_n,
-    input hy_state_table_t i_state_table,
+    input logic                         i_clk,
+    input logic                         i_rst_n,
+    input hy_late_fields_t [STATES-1:0] i_state_late,
 
     // Rasterizer
     input  logic     [LANES-1:0] i_quad_valid,
@@ -270,7 +270,7 @@ module hy_quad_order_reserve
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       pos_late[l] = !i_quad[l].kind_end &&
-          (state_needs_late(i_state_table[i_quad[l].state]) ||
+          (state_needs_late(i_state_late[i_quad[l].state]) ||
            i_late_busy[i_quad[l].info.buf_id][block_index(i_quad[l].qx, i_quad[l].qy)]);
     end
   end
