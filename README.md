@@ -307,6 +307,15 @@ describes the flow, the runs and their commits.
 | `hy_depth_stencil_late` | late test pipeline, 1 lane, 1 buffer | LANE_COUNT=1 BUFFERS=1 | 33,942 | not run | 0 | - | - | - | - | - | - |
 | `hy_depth_stencil_bounds` | coarse bounds, 1 buffer | BUFFERS=1 | 31,861 | not run | 0 | - | - | - | - | - | - |
 | `hy_depth_stencil_mem` | tile buffer RAMs, full size | WR_N=5 | 34,219 | not run | 64 | - | - | - | - | - | - |
+| `hy_setup_flags` | setup valid pipeline and flags, full size | - | 624 | not run | 0 | - | - | - | - | - | - |
+| `hy_setup_terms` | vertex differences and gradient terms, full size | - | 8,332 | not run | 0 | - | - | - | - | - | - |
+| `hy_setup_terms_small` | vertex differences and gradient terms, full size | small build | 8,140 | not run | 0 | - | - | - | - | - | - |
+| `hy_setup_mul_22x22` | one 22 x 22 edge multiplier | A_W=22 B_W=22 | 3,538 | not run | 0 | - | - | - | - | - | - |
+| `hy_list_manager_control` | list manager control, full size | - | 1,906 | not run | 0 | - | - | - | - | - | - |
+| `hy_binner_stream` | stream input and output buffer, full size | - | 3,302 | not run | 0 | - | - | - | - | - | - |
+| `hy_raster_block_queue` | rasterizer block queue, full size | WIDTH=25 DEPTH=8 | 1,156 | not run | 0 | - | - | - | - | - | - |
+| `hy_raster_block_queue_small` | rasterizer block queue, full size | WIDTH=23 DEPTH=8 (small build) | 1,071 | not run | 0 | - | - | - | - | - | - |
+| `hy_resolve_writeback_merge` | writeback segment merge, full size | - | 223 | not run | 0 | - | - | - | - | - | - |
 
 The logic of the units' own top levels lies in submodules of its own,
 which are the last nine blocks of the table, so every unit top is
@@ -352,7 +361,7 @@ runs and reports without failing. Both lists are empty at present.
    so 32 outstanding row bursts carry at most 128 beats per 200 clocks, below
    what a tile needs.
 4. Timing with wires is known only for the blocks laid out so far (see
-   Layout), 14 of the 62. The full design is timed only before
+   Layout), 14 of the 71. The full design is timed only before
    placement, where the large build met 425 MHz by 14.9 ps in its last
    join. That path was shortened after it, and the quad ordering core
    alone now has +150.6 ps, but the joined design was not synthesized
