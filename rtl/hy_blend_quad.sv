@@ -5,15 +5,18 @@
 module hy_blend_quad
   import hy_pkg::*;
   import hy_blend_pkg::*;
-(
+#(
+    parameter  int RENDER_STATES = STATES,
+    localparam int STATE_ROW_W   = $clog2(RENDER_STATES)
+) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_wide,
 
     // Cycle 0
-    input logic            i_valid,
-    input hy_blend_in_t    i_quad,
-    input hy_blend_table_t i_state_table,
+    input logic                                i_valid,
+    input hy_blend_in_t                        i_quad,
+    input hy_blend_state_t [RENDER_STATES-1:0] i_state_table,
 
     // Cycle 1, to the pixels
     output logic                             o_wide,
@@ -69,7 +72,9 @@ module hy_blend_quad
   eq_ctl_t                  eq_r    [   2:1];
   hy_blend_state_t          state;
 
-  assign state = i_state_table[i_quad.state];
+  // A block laid out with fewer render states takes the state ID modulo its
+  // own count, which changes nothing at full size
+  assign state = i_state_table[i_quad.state[STATE_ROW_W-1:0]];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -205,5 +210,16 @@ module hy_blend_quad
   assign o_wr_quad      = ctl_r[3].quad;
   assign o_retire_valid = valid_r[LAST];
   assign o_retire_tag   = ctl_r[LAST].tag;
+
+`ifndef SYNTHESIS
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  if (RENDER_STATES < 2 || RENDER_STATES > STATES || RENDER_STATES != (1 << STATE_ROW_W))
+  begin : g_size_check
+    $error("hy_blend_quad: RENDER_STATES must be a power of two from 2 to STATES");
+  end
+`endif
 
 endmodule

@@ -6,13 +6,15 @@ module hy_depth_stencil_issue
   import hy_pkg::*;
   import hy_depth_stencil_pkg::*;
 #(
-    parameter int LANE_COUNT = LANES,
-    parameter int BUFFERS    = TILE_BUFS,
-    parameter bit SHARED     = 1'b0
+    parameter  int LANE_COUNT    = LANES,
+    parameter  int BUFFERS       = TILE_BUFS,
+    parameter  bit SHARED        = 1'b0,
+    parameter  int RENDER_STATES = STATES,
+    localparam int STATE_ROW_W   = $clog2(RENDER_STATES)
 ) (
-    input logic         i_clk,
-    input logic         i_rst_n,
-    input hy_ds_table_t i_ds_table,
+    input logic                             i_clk,
+    input logic                             i_rst_n,
+    input hy_ds_state_t [RENDER_STATES-1:0] i_ds_table,
 
     // Early and late inputs
     input  logic      [LANE_COUNT-1:0] i_tquad_valid,
@@ -255,10 +257,13 @@ module hy_depth_stencil_issue
   // Render state of the queue heads
   // ==========================================================================
 
+  // A block laid out with fewer render states takes the state ID modulo its
+  // own count, which changes nothing at full size
   always_comb begin
     for (int l = 0; l < LANE_COUNT; l++) begin
-      o_early_ctl[l] = ds_ctl(i_ds_table[early_head[l].q.state], early_head[l].q.back);
-      o_late_ctl[l]  = ds_ctl(i_ds_table[late_head[l].state], late_head[l].back);
+      o_early_ctl[l] =
+          ds_ctl(i_ds_table[early_head[l].q.state[STATE_ROW_W-1:0]], early_head[l].q.back);
+      o_late_ctl[l] = ds_ctl(i_ds_table[late_head[l].state[STATE_ROW_W-1:0]], late_head[l].back);
     end
   end
 
@@ -281,6 +286,11 @@ module hy_depth_stencil_issue
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  if (RENDER_STATES < 2 || RENDER_STATES > STATES || RENDER_STATES != (1 << STATE_ROW_W))
+  begin : g_size_check
+    $error("hy_depth_stencil_issue: RENDER_STATES must be a power of two from 2 to STATES");
+  end
+
   // Input handshakes
   property p_tquad_lane0;
     @(posedge i_clk) disable iff (!i_rst_n) (i_tquad_valid != '0) |-> i_tquad_valid[0];

@@ -74,12 +74,12 @@ PNR_TABLE_hy_raster_issue       := hy_raster_issue large DEPTHS=1
 PNR_TABLE_hy_raster_depth       := hy_raster_depth large
 
 # Depth-stencil and blend blocks
-PNR_TABLE_hy_blend_quad                   := hy_blend_quad large
+PNR_TABLE_hy_blend_quad                   := hy_blend_quad large RENDER_STATES=8
 PNR_TABLE_hy_blend_pixel                  := hy_blend_pixel large
 PNR_TABLE_hy_blend_clear                  := hy_blend_clear large BUFFERS=1
 PNR_TABLE_hy_blend_mem                    := hy_blend_mem large BUFFERS=1 LANE_COUNT=1
 PNR_TABLE_hy_blend_mem_small              := hy_blend_mem small
-PNR_TABLE_hy_depth_stencil_issue          := hy_depth_stencil_issue large LANE_COUNT=1 BUFFERS=1
+PNR_TABLE_hy_depth_stencil_issue          := hy_depth_stencil_issue large LANE_COUNT=1 BUFFERS=1 RENDER_STATES=8
 PNR_TABLE_hy_depth_stencil_early          := hy_depth_stencil_early large LANE_COUNT=1 BUFFERS=1 QUEUE_DEPTH=2
 PNR_TABLE_hy_depth_stencil_late           := hy_depth_stencil_late large LANE_COUNT=1 BUFFERS=1
 PNR_TABLE_hy_depth_stencil_bounds         := hy_depth_stencil_bounds large BUFFERS=1
