@@ -54,7 +54,6 @@ module hy_depth_stencil
     input  hy_tm_data_t i_ds_wr_data
 );
 
-  localparam int FWD_N = 4 * LANES;
   localparam int WR_N = 2 * LANES + 1;
 
   // Banks shallower than the smallest macro share one RAM across buffers
@@ -182,10 +181,6 @@ module hy_depth_stencil
   // Pipelines
   // ==========================================================================
 
-  // Forwarding sources, W stages ahead of the clock after W
-  logic        [FWD_N-1:0] fwd_valid;
-  hy_tm_addr_t [FWD_N-1:0] fwd_addr;
-  hy_tm_data_t [FWD_N-1:0] fwd_data;
   logic        [LANES-1:0] early_busy_valid;
   hy_tm_addr_t [LANES-1:0] early_busy_addr;
   logic        [LANES-1:0] late_busy_valid;
@@ -197,73 +192,72 @@ module hy_depth_stencil
   hy_tm_addr_t [LANES-1:0] late_done_addr;
   hy_tm_data_t [LANES-1:0] late_done_data;
 
-  assign fwd_valid  = {late_done_valid, early_done_valid, late_wr_valid, early_wr_valid};
-  assign fwd_addr   = {late_done_addr, early_done_addr, late_wr_addr, early_wr_addr};
-  assign fwd_data   = {late_done_data, early_done_data, late_wr_data, early_wr_data};
   assign busy_valid = {late_busy_valid, early_busy_valid};
   assign busy_addr  = {late_busy_addr, early_busy_addr};
 
   logic            [LANES-1:0] ev_valid;
   hy_ds_bound_ev_t [LANES-1:0] ev;
 
-  hy_depth_stencil_early #(
-      .FWD_N(FWD_N)
-  ) u_early (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_clear_word (clear_word),
-      .i_flags      (flags),
-      .i_rd_data    (rd_data),
-      .i_issue      (early_issue),
-      .i_lane_valid (early_head_lane),
-      .i_quad       (early_head),
-      .i_ctl        (early_ctl),
-      .o_credit     (early_credit),
-      .i_fwd_valid  (fwd_valid),
-      .i_fwd_addr   (fwd_addr),
-      .i_fwd_data   (fwd_data),
-      .o_busy_valid (early_busy_valid),
-      .o_busy_addr  (early_busy_addr),
-      .o_wr_valid   (early_wr_valid),
-      .o_wr_addr    (early_wr_addr),
-      .o_wr_data    (early_wr_data),
-      .o_done_valid (early_done_valid),
-      .o_done_addr  (early_done_addr),
-      .o_done_data  (early_done_data),
-      .o_ev_valid   (ev_valid),
-      .o_ev         (ev),
-      .o_early_valid(o_early_valid),
-      .i_early_ready(i_early_ready),
-      .o_early      (o_early)
+  hy_depth_stencil_early u_early (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_clear_word     (clear_word),
+      .i_flags          (flags),
+      .i_rd_data        (rd_data),
+      .i_issue          (early_issue),
+      .i_lane_valid     (early_head_lane),
+      .i_quad           (early_head),
+      .i_ctl            (early_ctl),
+      .o_credit         (early_credit),
+      .i_late_wr_valid  (late_wr_valid),
+      .i_late_wr_addr   (late_wr_addr),
+      .i_late_wr_data   (late_wr_data),
+      .i_late_done_valid(late_done_valid),
+      .i_late_done_addr (late_done_addr),
+      .i_late_done_data (late_done_data),
+      .o_busy_valid     (early_busy_valid),
+      .o_busy_addr      (early_busy_addr),
+      .o_wr_valid       (early_wr_valid),
+      .o_wr_addr        (early_wr_addr),
+      .o_wr_data        (early_wr_data),
+      .o_done_valid     (early_done_valid),
+      .o_done_addr      (early_done_addr),
+      .o_done_data      (early_done_data),
+      .o_ev_valid       (ev_valid),
+      .o_ev             (ev),
+      .o_early_valid    (o_early_valid),
+      .i_early_ready    (i_early_ready),
+      .o_early          (o_early)
   );
 
-  hy_depth_stencil_late #(
-      .FWD_N(FWD_N)
-  ) u_late (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_clear_word (clear_word),
-      .i_flags      (flags),
-      .i_rd_data    (rd_data),
-      .i_issue      (late_issue),
-      .i_lane_valid (late_head_lane),
-      .i_quad       (late_head),
-      .i_ctl        (late_ctl),
-      .o_credit     (late_credit),
-      .i_fwd_valid  (fwd_valid),
-      .i_fwd_addr   (fwd_addr),
-      .i_fwd_data   (fwd_data),
-      .o_busy_valid (late_busy_valid),
-      .o_busy_addr  (late_busy_addr),
-      .o_wr_valid   (late_wr_valid),
-      .o_wr_addr    (late_wr_addr),
-      .o_wr_data    (late_wr_data),
-      .o_done_valid (late_done_valid),
-      .o_done_addr  (late_done_addr),
-      .o_done_data  (late_done_data),
-      .o_blend_valid(o_blend_valid),
-      .i_blend_ready(i_blend_ready),
-      .o_blend      (o_blend)
+  hy_depth_stencil_late u_late (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_clear_word      (clear_word),
+      .i_flags           (flags),
+      .i_rd_data         (rd_data),
+      .i_issue           (late_issue),
+      .i_lane_valid      (late_head_lane),
+      .i_quad            (late_head),
+      .i_ctl             (late_ctl),
+      .o_credit          (late_credit),
+      .i_early_wr_valid  (early_wr_valid),
+      .i_early_wr_addr   (early_wr_addr),
+      .i_early_wr_data   (early_wr_data),
+      .i_early_done_valid(early_done_valid),
+      .i_early_done_addr (early_done_addr),
+      .i_early_done_data (early_done_data),
+      .o_busy_valid      (late_busy_valid),
+      .o_busy_addr       (late_busy_addr),
+      .o_wr_valid        (late_wr_valid),
+      .o_wr_addr         (late_wr_addr),
+      .o_wr_data         (late_wr_data),
+      .o_done_valid      (late_done_valid),
+      .o_done_addr       (late_done_addr),
+      .o_done_data       (late_done_data),
+      .o_blend_valid     (o_blend_valid),
+      .i_blend_ready     (i_blend_ready),
+      .o_blend           (o_blend)
   );
 
   // ==========================================================================

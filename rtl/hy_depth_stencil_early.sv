@@ -10,7 +10,6 @@ module hy_depth_stencil_early
 #(
     parameter int LANE_COUNT  = LANES,
     parameter int BUFFERS     = TILE_BUFS,
-    parameter int FWD_N       = 4 * LANE_COUNT,
     parameter int QUEUE_DEPTH = OUT_DEPTH
 ) (
     input logic                                          i_clk,
@@ -27,9 +26,12 @@ module hy_depth_stencil_early
     output logic                        o_credit,
 
     // Forwarding and hazards
-    input  logic        [     FWD_N-1:0] i_fwd_valid,
-    input  hy_tm_addr_t [     FWD_N-1:0] i_fwd_addr,
-    input  hy_tm_data_t [     FWD_N-1:0] i_fwd_data,
+    input  logic        [LANE_COUNT-1:0] i_late_wr_valid,
+    input  hy_tm_addr_t [LANE_COUNT-1:0] i_late_wr_addr,
+    input  hy_tm_data_t [LANE_COUNT-1:0] i_late_wr_data,
+    input  logic        [LANE_COUNT-1:0] i_late_done_valid,
+    input  hy_tm_addr_t [LANE_COUNT-1:0] i_late_done_addr,
+    input  hy_tm_data_t [LANE_COUNT-1:0] i_late_done_data,
     output logic        [LANE_COUNT-1:0] o_busy_valid,
     output hy_tm_addr_t [LANE_COUNT-1:0] o_busy_addr,
     output logic        [LANE_COUNT-1:0] o_wr_valid,
@@ -107,6 +109,13 @@ module hy_depth_stencil_early
   partial_t    [LANE_COUNT-1:0] r_zmin;
   partial_t    [LANE_COUNT-1:0] r_zmax;
 
+  // Forwarding sources, assembled after the done registers
+  localparam int FWD_N = 4 * LANE_COUNT;
+
+  logic        [FWD_N-1:0] fwd_valid;
+  hy_tm_addr_t [FWD_N-1:0] fwd_addr;
+  hy_tm_data_t [FWD_N-1:0] fwd_data;
+
   for (genvar l = 0; l < LANE_COUNT; l++) begin : g_fetch
     hy_depth_stencil_fetch #(
         .FWD_N  (FWD_N),
@@ -118,9 +127,9 @@ module hy_depth_stencil_early
         .i_flag      (r_flag_r[l]),
         .i_clear_word(i_clear_word),
         .i_rd_data   (i_rd_data),
-        .i_fwd_valid (i_fwd_valid),
-        .i_fwd_addr  (i_fwd_addr),
-        .i_fwd_data  (i_fwd_data),
+        .i_fwd_valid (fwd_valid),
+        .i_fwd_addr  (fwd_addr),
+        .i_fwd_data  (fwd_data),
         .o_word      (r_word[l])
     );
   end
@@ -297,6 +306,16 @@ module hy_depth_stencil_early
   assign o_done_valid = done_valid_r;
   assign o_done_addr  = done_addr_r;
   assign o_done_data  = done_data_r;
+
+  // ==========================================================================
+  // Forwarding sources
+  // ==========================================================================
+
+  // Priority runs from the lowest index: early W, late W, early done, late
+  // done. Only the late pipeline's words come in through ports.
+  assign fwd_valid    = {i_late_done_valid, done_valid_r, i_late_wr_valid, o_wr_valid};
+  assign fwd_addr     = {i_late_done_addr, done_addr_r, i_late_wr_addr, o_wr_addr};
+  assign fwd_data     = {i_late_done_data, done_data_r, i_late_wr_data, o_wr_data};
 
   // ==========================================================================
   // Output queue and credit

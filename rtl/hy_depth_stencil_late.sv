@@ -14,7 +14,6 @@ module hy_depth_stencil_late
 #(
     parameter int LANE_COUNT  = LANES,
     parameter int BUFFERS     = TILE_BUFS,
-    parameter int FWD_N       = 4 * LANE_COUNT,
     parameter int QUEUE_DEPTH = OUT_DEPTH
 ) (
     input logic                                          i_clk,
@@ -31,9 +30,12 @@ module hy_depth_stencil_late
     output logic                        o_credit,
 
     // Forwarding and hazards
-    input  logic        [     FWD_N-1:0] i_fwd_valid,
-    input  hy_tm_addr_t [     FWD_N-1:0] i_fwd_addr,
-    input  hy_tm_data_t [     FWD_N-1:0] i_fwd_data,
+    input  logic        [LANE_COUNT-1:0] i_early_wr_valid,
+    input  hy_tm_addr_t [LANE_COUNT-1:0] i_early_wr_addr,
+    input  hy_tm_data_t [LANE_COUNT-1:0] i_early_wr_data,
+    input  logic        [LANE_COUNT-1:0] i_early_done_valid,
+    input  hy_tm_addr_t [LANE_COUNT-1:0] i_early_done_addr,
+    input  hy_tm_data_t [LANE_COUNT-1:0] i_early_done_data,
     output logic        [LANE_COUNT-1:0] o_busy_valid,
     output hy_tm_addr_t [LANE_COUNT-1:0] o_busy_addr,
     output logic        [LANE_COUNT-1:0] o_wr_valid,
@@ -144,6 +146,13 @@ module hy_depth_stencil_late
   hy_tm_data_t [LANE_COUNT-1:0] r_word;
   test_lane_t  [LANE_COUNT-1:0] r_test;
 
+  // Forwarding sources, assembled after the done registers
+  localparam int FWD_N = 4 * LANE_COUNT;
+
+  logic        [FWD_N-1:0] fwd_valid;
+  hy_tm_addr_t [FWD_N-1:0] fwd_addr;
+  hy_tm_data_t [FWD_N-1:0] fwd_data;
+
   for (genvar l = 0; l < LANE_COUNT; l++) begin : g_fetch
     hy_depth_stencil_fetch #(
         .FWD_N  (FWD_N),
@@ -155,9 +164,9 @@ module hy_depth_stencil_late
         .i_flag      (r_flag_r[l]),
         .i_clear_word(i_clear_word),
         .i_rd_data   (i_rd_data),
-        .i_fwd_valid (i_fwd_valid),
-        .i_fwd_addr  (i_fwd_addr),
-        .i_fwd_data  (i_fwd_data),
+        .i_fwd_valid (fwd_valid),
+        .i_fwd_addr  (fwd_addr),
+        .i_fwd_data  (fwd_data),
         .o_word      (r_word[l])
     );
   end
@@ -277,6 +286,16 @@ module hy_depth_stencil_late
   assign o_done_valid = done_valid_r;
   assign o_done_addr  = done_addr_r;
   assign o_done_data  = done_data_r;
+
+  // ==========================================================================
+  // Forwarding sources
+  // ==========================================================================
+
+  // Priority runs from the lowest index: early W, late W, early done, late
+  // done. Only the early pipeline's words come in through ports.
+  assign fwd_valid    = {done_valid_r, i_early_done_valid, o_wr_valid, i_early_wr_valid};
+  assign fwd_addr     = {done_addr_r, i_early_done_addr, o_wr_addr, i_early_wr_addr};
+  assign fwd_data     = {done_data_r, i_early_done_data, o_wr_data, i_early_wr_data};
 
   // ==========================================================================
   // Output queue and credit
