@@ -420,8 +420,7 @@ uint32_t blend_mul(uint32_t a, uint32_t f, int n) {
   return (uint32_t)((t + (t >> n)) >> n);
 }
 
-// Factor code 15 is not defined. It is modelled as ZERO, and run_frame
-// flags the frame because the expected image is then a guess.
+// Factor code 15 acts as ZERO
 uint32_t blend_factor(uint32_t code, bool alpha_channel, uint32_t max, uint32_t s,
                       uint32_t d, uint32_t as, uint32_t ad, uint32_t ac, uint32_t c) {
   uint32_t src   = alpha_channel ? as : s;
@@ -447,7 +446,7 @@ uint32_t blend_factor(uint32_t code, bool alpha_channel, uint32_t max, uint32_t 
   }
 }
 
-// Equation codes 5 to 7 are not defined and are modelled as ADD
+// Equation codes 5 to 7 act as ADD
 uint32_t blend_equation(uint32_t eq, uint32_t s, uint32_t d, uint32_t fs, uint32_t fd,
                         uint32_t max) {
   int n = 0;
@@ -659,25 +658,20 @@ struct Accepted {
   Plane    plane;
 };
 
-static bool reserved_codes(const State& s) {
-  if (!s.blend_en) return false;
-  return s.eq_rgb > 4 || s.eq_alpha > 4 || s.src_rgb > 14 || s.dst_rgb > 14 ||
-         s.src_alpha > 14 || s.dst_alpha > 14;
-}
-
 Expected run_frame(const Build& b, const Frame& f) {
   const Desc& d = f.desc;
   Geometry g(b, d);
   const int T = b.tile_px;
 
   Expected x = {};
-  x.uses_reserved_codes = false;
 
   State states[64];
   for (int i = 0; i < 64; i++) states[i] = decode_state(f.states[i]);
 
   // Binning
   std::vector<Accepted> accepted;
+  std::vector<uint32_t> single_tiles, single_seqs;
+  bool                  single_entries = true;
   uint32_t seq = 0;
   for (const Beat& beat : f.beats) {
     if (!beat.no_triangle) {
@@ -702,13 +696,18 @@ Expected run_frame(const Build& b, const Frame& f) {
           for (uint32_t group : bins.groups) x.group_lists[group].push_back(my_seq);
           x.tile_entries  += bins.tiles.size();
           x.group_entries += bins.groups.size();
+          if (bins.tiles.size() == 1 && bins.groups.empty()) {
+            single_tiles.push_back(bins.tiles[0]);
+            single_seqs.push_back(my_seq);
+          } else {
+            single_entries = false;
+          }
           if (!bins.tiles.empty() || !bins.groups.empty()) {
             Accepted a;
             a.seq   = my_seq;
             a.tri   = t;
             a.plane = depth_plane(t);
             accepted.push_back(a);
-            if (reserved_codes(st)) x.uses_reserved_codes = true;
           }
         }
       }
@@ -719,9 +718,38 @@ Expected run_frame(const Build& b, const Frame& f) {
   std::map<uint32_t, size_t> by_seq;
   for (size_t i = 0; i < accepted.size(); i++) by_seq[accepted[i].seq] = i;
 
+  // Passes by the heap rule. With one tile entry per triangle every
+  // triangle is one binner beat, and the records of a pass pair up in
+  // submission order.
+  x.passes_known = single_entries;
+  if (single_entries) {
+    const uint64_t limit = d.heap_size / 64;
+    uint64_t chunks = 0;
+    bool record_open = false;
+    std::map<uint32_t, uint32_t> fill;
+    for (size_t i = 0; i < single_tiles.size(); i++) {
+      uint32_t tile = single_tiles[i];
+      bool new_record = !record_open;
+      bool new_list   = !fill.count(tile) || fill[tile] == 15;
+      if (chunks + 1 + (new_record ? 1 : 0) > limit) {
+        x.pass_first_seq.push_back(single_seqs[i]);
+        x.partial_renders++;
+        x.tiles_rendered += fill.size();
+        chunks = 0;
+        fill.clear();
+        new_record = true;
+        new_list   = true;
+      }
+      chunks += (new_record ? 1 : 0) + (new_list ? 1 : 0);
+      record_open = new_record;
+      fill[tile]  = new_list ? 1 : fill[tile] + 1;
+    }
+  }
+
   x.color.assign((size_t)d.width * d.height, 0);
   const size_t tile_words = 4 * (size_t)T * T;
   if (d.store_ds) x.ds.assign(tile_words * g.tiles_x * g.tiles_y, 0);
+  x.samples.assign(tile_words * g.tiles_x * g.tiles_y, 0);
 
   std::vector<uint32_t> buf_color(tile_words);
   std::vector<uint32_t> buf_ds(tile_words);
@@ -764,6 +792,7 @@ Expected run_frame(const Build& b, const Frame& f) {
 
         std::vector<bool> quad_hit((T / 2) * (T / 2), false);
         std::vector<bool> quad_survive((T / 2) * (T / 2), false);
+        std::vector<Expected::QuadMask> quad_mask((T / 2) * (T / 2), Expected::QuadMask{0, 0});
         bool any = false;
 
         for (int64_t py = y_lo; py <= y_hi; py++)
@@ -781,6 +810,8 @@ Expected run_frame(const Build& b, const Frame& f) {
             quad_hit[(py / 2) * (T / 2) + px / 2] = true;
 
             int p = 2 * (int)(py % 2) + (int)(px % 2);
+            Expected::QuadMask& mask = quad_mask[(py / 2) * (T / 2) + px / 2];
+            mask.raster |= (uint16_t)(cov << (4 * p));
             ShaderOut so = shade(s, t.state_id, gx_px & ~1u, gy_px & ~1u, f.states[t.state_id]);
 
             // Discard is only returned for states with shader_may_discard.
@@ -797,6 +828,7 @@ Expected run_frame(const Build& b, const Frame& f) {
                 uint32_t z = sample_depth(t, a.plane, T, tx, ty, (uint32_t)px, (uint32_t)py, k);
                 if (pass && st.depth_test && !compare(st.depth_func, z, buf_ds[w] & 0xFFFFFF)) pass = false;
                 if (pass) quad_survive[(py / 2) * (T / 2) + px / 2] = true;
+                if (pass) mask.early |= (uint16_t)(1u << (4 * p + k));
               }
               continue;
             }
@@ -829,6 +861,7 @@ Expected run_frame(const Build& b, const Frame& f) {
               }
               buf_ds[w] = ((uint32_t)stencil << 24) | stored_z;
               if (pass) quad_survive[(py / 2) * (T / 2) + px / 2] = true;
+              if (pass) mask.early |= (uint16_t)(1u << (4 * p + k));
 
               if (pass) buf_color[w] = blend_sample(st, d.rgb10a2, buf_color[w], so.color[p]);
             }
@@ -837,6 +870,9 @@ Expected run_frame(const Build& b, const Frame& f) {
         if (!any) x.empty_entries++;
         for (size_t q = 0; q < quad_hit.size(); q++) {
           if (!quad_hit[q]) continue;
+          uint32_t qx = T * tx + 2 * (uint32_t)(q % (T / 2));
+          uint32_t qy = T * ty + 2 * (uint32_t)(q / (T / 2));
+          x.quads[quad_key(s, qx, qy)] = quad_mask[q];
           x.quads_rasterized++;
           if (!late && !quad_survive[q]) {
             x.quads_killed++;
@@ -844,8 +880,6 @@ Expected run_frame(const Build& b, const Frame& f) {
           }
           x.quads_issued++;
           x.quads_retired++;
-          uint32_t qx = T * tx + 2 * (uint32_t)(q % (T / 2));
-          uint32_t qy = T * ty + 2 * (uint32_t)(q / (T / 2));
           if (st.shader_may_discard && shade(s, t.state_id, qx, qy, f.states[t.state_id]).discard) {
             x.quads_discarded++;
           }
@@ -863,10 +897,9 @@ Expected run_frame(const Build& b, const Frame& f) {
         }
 
       // Depth-stencil store
-      if (d.store_ds) {
-        size_t base = tile_words * ((size_t)ty * g.tiles_x + tx);
-        std::copy(buf_ds.begin(), buf_ds.end(), x.ds.begin() + base);
-      }
+      size_t base = tile_words * ((size_t)ty * g.tiles_x + tx);
+      if (d.store_ds) std::copy(buf_ds.begin(), buf_ds.end(), x.ds.begin() + base);
+      std::copy(buf_color.begin(), buf_color.end(), x.samples.begin() + base);
     }
 
   return x;

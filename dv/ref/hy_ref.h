@@ -86,8 +86,9 @@ ShaderOut shade(uint32_t seq, uint32_t state_id, uint32_t quad_x, uint32_t quad_
 // samples, as the surface at DS_BASE holds it (word offset from DS_BASE / 4).
 // Lists hold sequence numbers in list order, keyed by header index.
 struct Expected {
-  std::vector<uint32_t> color;  // W*H packed pixels, row-major
-  std::vector<uint32_t> ds;     // tiled depth-stencil words, when store_ds
+  std::vector<uint32_t> color;    // W*H packed pixels, row-major
+  std::vector<uint32_t> ds;       // tiled depth-stencil words, when store_ds
+  std::vector<uint32_t> samples;  // tiled sample colors, as a spill holds them
   std::map<uint32_t, std::vector<uint32_t>> tile_lists;   // 256*ty+tx
   std::map<uint32_t, std::vector<uint32_t>> group_lists;  // 64*gy+gx
 
@@ -108,13 +109,29 @@ struct Expected {
   uint64_t quads_killed, quads_issued, quads_discarded, quads_retired;
   bool     late_states, coarse_states;
 
-  // Single pass: every tile of the target, and no partial render
-  uint64_t tiles_rendered, partial_renders;
+  // Every tile of the target in the final pass. With passes_known, also the
+  // partial renders by the heap rule and the tiles with work in each, which
+  // are known when every triangle that is not culled has exactly one tile
+  // entry. Otherwise no partial render is counted.
+  uint64_t              tiles_rendered, partial_renders;
+  bool                  passes_known;
+  std::vector<uint32_t> pass_first_seq;  // first triangle of each pass after the first
 
-  // A listed triangle's state has blending enabled with an undefined
-  // equation or factor code, so the image is not specified
-  bool uses_reserved_codes;
+  // Coverage masks of every rasterized quad, keyed by quad_key(). Early
+  // holds the samples that pass the depth and stencil test at the quad's
+  // turn in submission order, which is the request coverage of a quad that
+  // is tested early.
+  struct QuadMask {
+    uint16_t raster;
+    uint16_t early;
+  };
+  std::map<uint64_t, QuadMask> quads;
 };
+
+// Key of the quad of triangle seq whose top-left pixel is (x, y)
+inline uint64_t quad_key(uint32_t seq, uint32_t x, uint32_t y) {
+  return (static_cast<uint64_t>(seq) << 26) | (static_cast<uint64_t>(y) << 13) | x;
+}
 
 // Single-pass result. Heap exhaustion must give the same images and the
 // same list contents split over passes. Beats after the first TLAST beat

@@ -285,6 +285,11 @@ static void test_blend() {
   }
   CHECK_EQ(blend_factor(14, false, 255, 200, 100, 128, 200, 30, 20), 55);
 
+  // Factor code 15 acts as ZERO, and equation codes 5 to 7 as ADD
+  CHECK_EQ(blend_factor(15, false, 255, 200, 100, 128, 40, 30, 20), 0);
+  CHECK_EQ(blend_factor(15, true, 255, 200, 100, 128, 40, 30, 20), 0);
+  for (uint32_t eq = 5; eq < 8; eq++) CHECK_EQ(blend_equation(eq, 200, 100, 128, 127, 255), 150);
+
   // Whole sample, RGBA8 source-over with the alpha write masked off
   State st = plain_state();
   st.blend_en   = true;
@@ -746,6 +751,14 @@ static void test_ordering() {
     ShaderOut so = shade(near_seq, 0, qx, qy, f.states[0]);
     CHECK_EQ(x.color[qy * 64 + qx], source_rgba8(so.color[0]));
     CHECK_EQ(x.color[(qy + 1) * 64 + qx + 1], source_rgba8(so.color[3]));
+
+    // The later triangle passes the early test only when it is the nearer
+    auto later = x.quads.find(quad_key(1, qx, qy));
+    CHECK(later != x.quads.end());
+    if (later != x.quads.end()) {
+      CHECK_EQ(later->second.raster, 0xFFFF);
+      CHECK_EQ(later->second.early, near_first ? 0 : 0xFFFF);
+    }
   }
 
   // Source-over blend of two triangles depends on their order
@@ -899,6 +912,59 @@ static void test_shade() {
 }
 
 // ============================================================================
+// Passes by the heap rule
+// ============================================================================
+
+static void test_passes() {
+  Build b = large_build();
+  auto in_tile = [](uint32_t tile) {
+    uint32_t x = 256 * 32 * tile;
+    return triangle_beat(x + 256, 256, 100, x + 256 * 30, 256, 100, x + 256, 256 * 30, 100, 0);
+  };
+
+  // Records pair up, so with three chunks two triangles fit in a pass
+  Frame f = make_frame(128, 32);
+  f.desc.heap_size = 192;
+  for (uint32_t tile : {0u, 1u, 2u, 0u}) f.beats.push_back(in_tile(tile));
+  finish(f);
+  Expected x = run_frame(b, f);
+  CHECK(x.passes_known);
+  CHECK_EQ(x.partial_renders, 1);
+  CHECK_EQ(x.tiles_rendered, 2 + 4);
+  CHECK(x.pass_first_seq == std::vector<uint32_t>{2});
+
+  // One tile, six triangles, three passes
+  Frame g = make_frame(64, 32);
+  g.desc.heap_size = 192;
+  for (int i = 0; i < 6; i++) g.beats.push_back(in_tile(0));
+  finish(g);
+  x = run_frame(b, g);
+  CHECK_EQ(x.partial_renders, 2);
+  CHECK_EQ(x.tiles_rendered, 2 + 2);
+
+  // A fourth chunk holds the third record. Sixteen triangles take eight
+  // record chunks and two list chunks.
+  g.desc.heap_size = 256;
+  x = run_frame(b, g);
+  CHECK_EQ(x.partial_renders, 1);
+  Frame h = make_frame(64, 32);
+  h.desc.heap_size = 64 * 10;
+  for (int i = 0; i < 16; i++) h.beats.push_back(in_tile(0));
+  finish(h);
+  x = run_frame(b, h);
+  CHECK_EQ(x.partial_renders, 0);
+  h.desc.heap_size = 64 * 9;
+  x = run_frame(b, h);
+  CHECK_EQ(x.partial_renders, 1);
+
+  // A triangle with two entries leaves the passes unknown
+  Frame wide = make_frame(128, 32);
+  wide.beats.push_back(triangle_beat(256 * 20, 256, 100, 256 * 40, 256, 100, 256 * 20, 256 * 20, 100, 0));
+  finish(wide);
+  CHECK(!run_frame(b, wide).passes_known);
+}
+
+// ============================================================================
 // Run time
 // ============================================================================
 
@@ -942,6 +1008,7 @@ int main() {
   test_mesh(3, 2, true);
   test_ordering();
   test_shade();
+  test_passes();
   report_speed();
 
   std::printf("%d checks, %d failures\n", checks, failures);
