@@ -9,8 +9,10 @@ Hylia-TBR is verified against one transaction-level C++ reference model
 Verilator testbench (``dv/tb``) drives the stream, APB, AXI and shader ports
 with models that check their own protocol rules, and compares the final
 image, the stored depth and stencil, the per-tile lists and the registers with
-the model. The quad ordering unit, the list manager, the binner and the RAM
-wrappers also have testbenches of their own. Every simulation build runs with
+the model. Some cases also compare the coverage of every shader request, and
+the spill and depth-stencil surfaces after partial renders, with the model.
+The quad ordering unit, the list manager, the binner and the RAM wrappers
+also have testbenches of their own. Every simulation build runs with
 assertions on and from random initial state.
 
 Test targets

@@ -612,10 +612,11 @@ bool Session::check_counters(const std::vector<int>& indices) {
   }
 
   // Bus counts as seen by the testbench's own port models
-  const AxiStats& axi = harness_.memory.stats();
-  want[reg::CNT_AXI_READS]    = axi.read_beats;
-  want[reg::CNT_AXI_WRITES]   = axi.write_beats;
-  want[reg::CNT_SHADER_STALL] = harness_.shader_stalls;
+  const AxiStats&    axi  = harness_.memory.stats();
+  const CounterBase& base = counter_base;
+  want[reg::CNT_AXI_READS]    = axi.read_beats - base.read_beats;
+  want[reg::CNT_AXI_WRITES]   = axi.write_beats - base.write_beats;
+  want[reg::CNT_SHADER_STALL] = harness_.shader_stalls - base.shader_stalls;
 
   struct Named {
     int         counter;
@@ -676,16 +677,17 @@ bool Session::check_counters(const std::vector<int>& indices) {
                 static_cast<unsigned long long>(want[reg::CNT_QUADS_KILLED]),
                 static_cast<unsigned long long>(want[reg::CNT_QUADS_DISCARD])));
   }
-  if (issued != shader_requests) {
+  if (issued != shader_requests - base.shader_requests) {
     fail(format("quads issued %llu, the shader saw %llu requests", static_cast<unsigned long long>(issued),
-                static_cast<unsigned long long>(shader_requests)));
+                static_cast<unsigned long long>(shader_requests - base.shader_requests)));
   }
 
   // A frame is active at least from its first triangle to its last bus
   // transfer, and never longer than the run. Between two queued frames the
   // next one may take a few clocks to load.
   uint64_t active = values[reg::CNT_ACTIVE];
-  uint64_t span   = axi.last_progress - harness_.stream.first_accept;
+  uint64_t first  = base.first_accept ? base.first_accept : harness_.stream.first_accept;
+  uint64_t span   = axi.last_progress - first;
   uint64_t slack  = 100 * indices.size();
   if (active + slack < span || active > harness_.now()) {
     fail(format("active clocks %llu, expected %llu to %llu", static_cast<unsigned long long>(active),

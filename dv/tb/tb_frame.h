@@ -107,7 +107,18 @@ class Session {
   bool        header_written(uint64_t header) const;
   void        print_cover(int index, uint32_t x, uint32_t y) const;
 
+  // Testbench counts at the last counter clear, which check_counters takes
+  // off its own counts
+  struct CounterBase {
+    uint64_t read_beats      = 0;
+    uint64_t write_beats     = 0;
+    uint64_t shader_stalls   = 0;
+    uint64_t shader_requests = 0;
+    uint64_t first_accept    = 0;
+  };
+
   std::vector<FrameCase> frames;
+  CounterBase            counter_base;
   uint32_t               frames_done = 0;
   uint64_t               shader_requests = 0;
   bool                   check_coverage  = true;

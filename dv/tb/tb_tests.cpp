@@ -235,6 +235,35 @@ bool account_failed_writes(TestContext& test, int index) {
   return !written;
 }
 
+// States whose quad counts the model gives exactly when exact is set: no
+// late state and no depth test that the coarse test could use, with
+// stencil kills and early discards
+hy_ref::StateWords counter_state(Random& random, bool exact) {
+  hy_ref::State state = hy_ref::decode_state(random_state(random, !exact));
+  if (!exact) return hy_ref::encode_state(state);
+  state.depth_func = FUNC_ALWAYS;
+  if (random.chance(0.3)) {
+    state.shader_may_discard = true;
+    state.discard_knob       = random.below(101);
+    state.stencil_en         = false;
+    state.depth_write        = false;
+  }
+  return hy_ref::encode_state(state);
+}
+
+// ERR_STATUS must hold the expected bit and none of the forbidden ones, with
+// IRQ_ENABLE.ERROR raising the interrupt. Both W1C registers are then cleared.
+void expect_error_status(Harness& harness, uint32_t bit, uint32_t forbidden, const char* what) {
+  uint32_t status = static_cast<uint32_t>(read_register(harness, reg::ERR_STATUS));
+  printf("  %s: ERR_STATUS 0x%02x, irq %d\n", what, status, harness.irq);
+  if (!(status & bit)) Log::error("register", format("%s: ERR_STATUS 0x%02x lacks 0x%02x", what, status, bit));
+  if (status & forbidden) Log::error("register", format("%s: ERR_STATUS 0x%02x has other bits", what, status));
+  if (!harness.irq) Log::error("register", format("%s: no interrupt with IRQ_ENABLE.ERROR", what));
+  harness.apb.write(reg::ERR_STATUS, 0x3F);
+  harness.apb.write(reg::IRQ_STATUS, 0x3);
+  if (read_register(harness, reg::ERR_STATUS)) Log::error("register", "ERR_STATUS not cleared by W1C");
+}
+
 uint64_t cycle_budget(const FrameCase& entry) {
   const hy_ref::Desc& desc = entry.frame.desc;
   uint64_t tiles  = tiles_x(desc) * tiles_y(desc);
@@ -718,23 +747,9 @@ bool test_two_frames(TestContext& test) {
   return good;
 }
 
-// Performance counters against the model's counts over two frames
-// Odd seeds keep every quad count exact: no late state and no depth test
-// that the coarse test could use, with stencil kills and early discards.
-// Even seeds add late states, and the quad counts are bounded instead.
-hy_ref::StateWords counter_state(Random& random, bool exact) {
-  hy_ref::State state = hy_ref::decode_state(random_state(random, !exact));
-  if (!exact) return hy_ref::encode_state(state);
-  state.depth_func = FUNC_ALWAYS;
-  if (random.chance(0.3)) {
-    state.shader_may_discard = true;
-    state.discard_knob       = random.below(101);
-    state.stencil_en         = false;
-    state.depth_write        = false;
-  }
-  return hy_ref::encode_state(state);
-}
-
+// Performance counters against the model's counts over two frames. Odd
+// seeds keep every quad count exact, and even seeds add late states, so the
+// quad counts are bounded instead.
 bool test_counters(TestContext& test) {
   Random&                    random = test.harness.random;
   std::vector<hy_ref::Frame> frames;
@@ -1335,19 +1350,6 @@ std::vector<int> fill_queue(Session& session) {
     indices.push_back(index);
   }
   return indices;
-}
-
-// ERR_STATUS must hold the expected bit and none of the forbidden ones, with
-// IRQ_ENABLE.ERROR raising the interrupt. Both W1C registers are then cleared.
-void expect_error_status(Harness& harness, uint32_t bit, uint32_t forbidden, const char* what) {
-  uint32_t status = read_now(harness, reg::ERR_STATUS);
-  printf("  %s: ERR_STATUS 0x%02x, irq %d\n", what, status, harness.irq);
-  if (!(status & bit)) Log::error("register", format("%s: ERR_STATUS 0x%02x lacks 0x%02x", what, status, bit));
-  if (status & forbidden) Log::error("register", format("%s: ERR_STATUS 0x%02x has other bits", what, status));
-  if (!harness.irq) Log::error("register", format("%s: no interrupt with IRQ_ENABLE.ERROR", what));
-  harness.apb.write(reg::ERR_STATUS, 0x3F);
-  harness.apb.write(reg::IRQ_STATUS, 0x3);
-  if (read_now(harness, reg::ERR_STATUS)) Log::error("register", "ERR_STATUS not cleared by W1C");
 }
 
 // Unmapped addresses, read-only registers, invalid descriptors and a push to

@@ -43,6 +43,9 @@ const std::vector<TestEntry>& measure_tests();
 // Directed cases for planted faults
 const std::vector<TestEntry>& directed_tests();
 
+// Register, interrupt, shader field and error rules of the specification
+const std::vector<TestEntry>& rule_tests();
+
 // ============================================================================
 // Shared generators
 // ============================================================================
@@ -52,6 +55,7 @@ hy_ref::Beat triangle(double x0, double y0, uint32_t z0, double x1, double y1, u
 hy_ref::Beat random_triangle(Random& random, const hy_ref::Desc& desc, double min_area,
                              double max_area, uint32_t state, double margin = 8.0);
 hy_ref::StateWords random_state(Random& random, bool allow_late);
+hy_ref::StateWords counter_state(Random& random, bool exact);
 void               randomize_backpressure(Harness& harness);
 bool               run_frames(TestContext& test, const std::vector<hy_ref::Frame>& frames,
                               double gap = 0.0, bool counters = false);
@@ -77,5 +81,7 @@ bool               model_differs(const hy_ref::Frame& frame, const hy_ref::Frame
 uint64_t           read_register(Harness& harness, uint32_t address);
 uint64_t           read_counter(Harness& harness, int counter);
 bool               account_failed_writes(TestContext& test, int index);
+void               expect_error_status(Harness& harness, uint32_t bit, uint32_t forbidden,
+                                       const char* what);
 
 }  // namespace tb
