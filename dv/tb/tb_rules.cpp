@@ -209,6 +209,34 @@ bool rule_reset_states(TestContext& test) {
   return good && Log::errors() == 0;
 }
 
+// Resets while a push holds PREADY low, each followed by the reset values
+// and a frame
+bool rule_reset_push(TestContext& test) {
+  Harness& harness = test.harness;
+  Session& session = test.session;
+  Random&  random  = harness.random;
+  for (int delay : {1, 2, 20, 60}) {
+    int index = session.add(small_random_frame(random, 64, 48, 40, 0));
+    session.prepare_memory(index);
+    session.stage(index, false);
+    harness.run([&]() { return harness.apb.idle(); }, 100000, "staging");
+    harness.apb.write(reg::FRAME_PUSH, 1, false, 80);
+    wait_clocks(harness, delay);
+    harness.apb.reset();
+    harness.reset(3);
+    session.frames.clear();
+    session.frames_done = 0;
+    session.forget_staging();
+    expect_reset_values(harness, format("after a reset %d clocks into a push", delay).c_str());
+    if (!run_frames(test, {small_random_frame(random, 48, 40, 30, 1)})) return false;
+    harness.reset(3);
+    session.frames.clear();
+    session.frames_done = 0;
+    session.forget_staging();
+  }
+  return Log::errors() == 0;
+}
+
 // ============================================================================
 // Counter control
 // ============================================================================
@@ -1104,6 +1132,7 @@ const std::vector<TestEntry>& rule_tests() {
   static const std::vector<TestEntry> list = {
       {"rule_reset_registers", rule_reset_registers, false},
       {"rule_reset_states", rule_reset_states, false},
+      {"rule_reset_push", rule_reset_push, false},
       {"rule_counter_control", rule_counter_control, false},
       {"rule_status_irq", rule_status_irq, false},
       {"rule_blend_reserved", rule_blend_reserved, false},
