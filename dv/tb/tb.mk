@@ -133,4 +133,5 @@ measure: tb-large tb-small
 	$(call tb_summary,tb,large,measure)
 	$(call tb_summary,tb,small,measure)
 	@grep -h '^MEASURE' $(foreach b,$(BUILDS),$(patsubst %,$(BUILD)/tb_$(b)/logs/%.log,$(TB_measure_$(b)))) | sort
+	@! grep -h '^MEASURE.*MISSED' $(foreach b,$(BUILDS),$(patsubst %,$(BUILD)/tb_$(b)/logs/%.log,$(TB_measure_$(b))))
 	@! grep -q '^FAIL' $(foreach b,$(BUILDS),$(BUILD)/tb_$(b)/logs/measure.summary)

@@ -113,7 +113,7 @@ both builds, seed 1) unless the table names another target. The workloads are
 those of the architecture's target table: 64- to 512-pixel triangles with
 shader latency uniform over 40 to 120 clocks and no memory backpressure for
 the rate, uniform overdraw 1.5 for the tile gap, and random small triangles
-for the empty entries.
+for the empty entries. `make measure` fails when a target is missed.
 
 | Figure                                          | Large   | Small   | Target      | Met       | Make target              |
 |-------------------------------------------------|---------|---------|-------------|-----------|--------------------------|
@@ -392,8 +392,9 @@ runs and reports without failing. Both lists are empty at present.
    shared machine can fail where an idle one passes.
 8. The `counters` test compares quad counts exactly only in frames without
    late-tested or coarse-rejected quads, and checks them against bounds
-   otherwise. The tiles-rendered and partial-render counters are modelled
-   for single-pass frames only.
+   otherwise. The tiles-rendered and partial-render counters are exact for
+   frames in which every triangle has one tile entry (`rule_pass_counters`),
+   and are not checked in other multi-pass frames.
 9. The largest random frames are at the maximum render target in one
    direction only (for example 8161x32). A full 8192x8192 frame takes over
    8 million clocks and is not run.
@@ -405,3 +406,10 @@ runs and reports without failing. Both lists are empty at present.
 11. A list entry past the heap end (a stale entry after a dropped write) is
     read as a failed record, and LIST_CHAIN is also set for a header whose
     fields are inconsistent.
+12. After a failed list-manager write, or a failed record or refill read,
+    the outcome depends on timing, so the top-level cases check only that
+    the frame completes and the error bits. The image is compared with the
+    model only for the errors whose outcome is fixed (a failed list-chunk
+    read, reload or header write, and dropped writeback writes).
+13. The testbench does not detect a resolve write repeated with the same
+    value.
