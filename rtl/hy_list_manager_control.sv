@@ -242,12 +242,11 @@ module hy_list_manager_control
     end
   end
 
+  // Map read port
   always_comb begin
     o_map_rd_en    = accept;
     o_map_rd_valid = i_bin.ent_valid;
     o_map_rd_key   = in_key;
-    o_map_lk_valid = lk_valid_r ? lk_lane_r : 2'b00;
-    o_map_lk_key   = i_lk_key;
     if (drop_read) begin
       o_map_rd_en    = 1'b1;
       o_map_rd_valid = 2'b01;
@@ -257,6 +256,16 @@ module hy_list_manager_control
       o_map_rd_en    = lk_valid_r;
       o_map_rd_valid = lk_lane_r;
       o_map_rd_key   = i_lk_key;
+    end
+  end
+
+  // Keep the lookup port out of the read port's process. The lookup reaches
+  // the binner ready through the commit, and the read port depends on that
+  // ready, so one process would form a false loop in simulation.
+  always_comb begin
+    o_map_lk_valid = lk_valid_r ? lk_lane_r : 2'b00;
+    o_map_lk_key   = i_lk_key;
+    if (drop_stage_r) begin
       o_map_lk_valid = 2'b01;
       o_map_lk_key   = {drop_key_r, drop_key_r};
     end
