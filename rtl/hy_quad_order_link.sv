@@ -193,10 +193,8 @@ module hy_quad_order_link
   assign reg_end   = reg_valid_r && reg_r[0].q.tile_last;
   assign reg_token = reg_valid_r && reg_r[0].q.kind_end;
 
+  // Lane decode
   always_comb begin
-    wr_en   = '0;
-    wr_addr = '0;
-    wr_data = '0;
     for (int l = 0; l < LANES; l++) begin
       reg_pixels[l] = pixel_mask(reg_r[l].q.cov);
       reg_quad[l]   = reg_lane_r[l] && !reg_token && (reg_pixels[l] != '0);
@@ -205,7 +203,17 @@ module hy_quad_order_link
       reg_addr[l]   = bank_addr(reg_r[l].q);
       reg_index[l]  = quad_index(reg_r[l].q.qx, reg_r[l].q.qy);
       reg_tag[l]    = TAG_BITS'(reg_r[l].tag);
+    end
+  end
 
+  // Keep the decode out of this process. The scoreboard valid bits are read
+  // at the decoded quad index and come back as i_valid_read, so one process
+  // would form a false loop in simulation.
+  always_comb begin
+    wr_en   = '0;
+    wr_addr = '0;
+    wr_data = '0;
+    for (int l = 0; l < LANES; l++) begin
       // The word written one clock earlier was not visible to this read
       if (fwd_valid_r[reg_bank[l]] && (fwd_addr_r[reg_bank[l]] == reg_addr[l])) begin
         reg_word[l] = fwd_word_r[reg_bank[l]];
