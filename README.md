@@ -294,28 +294,28 @@ describes the flow, the runs and their commits.
 | `hy_raster_slots` | triangle slots, 4 slots | SLOTS=4 | 19,154 | not run | 0 | - | - | - | - | - | - |
 | `hy_raster_soff` | sample offsets, full size | - | 20,627 | not run | 0 | - | - | - | - | - | - |
 | `hy_raster_eval` | evaluator, 2 quad lanes | QUADS=2 | 27,150 | not run | 0 | - | - | - | - | - | - |
-| `hy_raster_lane` | one quad lane of the evaluator | - | 9,701 | not run | 0 | - | - | - | - | - | - |
+| `hy_raster_lane` | one quad lane of the evaluator | - | 9,701 | 11,927 | 0 | 1336.5 / 0.0 | 38.7 % | +485.2 / +77.3 | +1100.7 / +30.3 | 0 | 0 |
 | `hy_raster_issue` | issue stage, 1 sample depth lane | DEPTHS=1 | 36,467 | not run | 0 | - | - | - | - | - | - |
 | `hy_raster_depth` | one issue lane sample depth unit | - | 11,378 | not run | 0 | - | - | - | - | - | - |
-| `hy_blend_quad` | per-quad stages of a lane | - | 17,589 | not run | 0 | - | - | - | - | - | - |
+| `hy_blend_quad` | per-quad stages of a lane, 8 render states (64) | RENDER_STATES=8 | 6,131 | 8,024 | 0 | 868.7 / 0.0 | 52.1 % | +424.6 / +19.2 | +1077.9 / +28.7 | 0 | 0 |
 | `hy_blend_pixel` | one pixel of a lane with its 4 sample blenders | - | 31,026 | not run | 0 | - | - | - | - | - | - |
 | `hy_blend_clear` | clear flags, 1 tile buffer (2) | BUFFERS=1 | 21,915 | not run | 0 | - | - | - | - | - | - |
 | `hy_blend_mem` | tile buffers, 1 buffer and 1 lane (2 and 2) | BUFFERS=1 LANE_COUNT=1 | 30,198 | not run | 32 | - | - | - | - | - | - |
 | `hy_blend_mem_small` | tile buffers, full size | small build | 28,260 | not run | 32 | - | - | - | - | - | - |
-| `hy_depth_stencil_issue` | input queues and issue, 1 lane and 1 buffer | LANE_COUNT=1 BUFFERS=1 | 31,057 | not run | 0 | - | - | - | - | - | - |
+| `hy_depth_stencil_issue` | issue, 1 lane, 1 buffer, 8 render states (2, 2, 64) | LANE_COUNT=1 BUFFERS=1 RENDER_STATES=8 | 31,057 | not run | 0 | - | - | - | - | - | - |
 | `hy_depth_stencil_early` | early test pipeline, 1 lane, 1 buffer, queue of 2 | LANE_COUNT=1 BUFFERS=1 QUEUE_DEPTH=2 | 35,247 | not run | 0 | - | - | - | - | - | - |
 | `hy_depth_stencil_late` | late test pipeline, 1 lane, 1 buffer | LANE_COUNT=1 BUFFERS=1 | 33,942 | not run | 0 | - | - | - | - | - | - |
 | `hy_depth_stencil_bounds` | coarse bounds, 1 buffer | BUFFERS=1 | 31,861 | not run | 0 | - | - | - | - | - | - |
 | `hy_depth_stencil_mem` | tile buffer RAMs, full size | WR_N=5 | 34,219 | not run | 64 | - | - | - | - | - | - |
-| `hy_setup_flags` | setup valid pipeline and flags, full size | - | 624 | not run | 0 | - | - | - | - | - | - |
+| `hy_setup_flags` | setup valid pipeline and flags, full size | - | 624 | 735 | 0 | 112.3 / 0.0 | 45.0 % | +563.2 / +49.5 | +783.7 / +28.3 | 0 | 0 |
 | `hy_setup_terms` | vertex differences and gradient terms, full size | - | 8,332 | not run | 0 | - | - | - | - | - | - |
 | `hy_setup_terms_small` | vertex differences and gradient terms, full size | small build | 8,140 | not run | 0 | - | - | - | - | - | - |
 | `hy_setup_mul_22x22` | one 22 x 22 edge multiplier | A_W=22 B_W=22 | 3,538 | not run | 0 | - | - | - | - | - | - |
-| `hy_list_manager_control` | list manager control, full size | - | 1,906 | not run | 0 | - | - | - | - | - | - |
-| `hy_binner_stream` | stream input and output buffer, full size | - | 3,302 | not run | 0 | - | - | - | - | - | - |
-| `hy_raster_block_queue` | rasterizer block queue, full size | WIDTH=25 DEPTH=8 | 1,156 | not run | 0 | - | - | - | - | - | - |
-| `hy_raster_block_queue_small` | rasterizer block queue, full size | WIDTH=23 DEPTH=8 (small build) | 1,071 | not run | 0 | - | - | - | - | - | - |
-| `hy_resolve_writeback_merge` | writeback segment merge, full size | - | 223 | not run | 0 | - | - | - | - | - | - |
+| `hy_list_manager_control` | list manager control, full size | - | 1,906 | 2,928 | 0 | 299.4 / 0.0 | 31.4 % | +54.7 / +45.3 | +535.5 / +25.5 | 0 | 0 |
+| `hy_binner_stream` | stream input and output buffer, full size | - | 3,302 | 4,064 | 0 | 507.3 / 0.0 | 50.3 % | +740.3 / +45.5 | +854.9 / +25.6 | 0 | 0 |
+| `hy_raster_block_queue` | rasterizer block queue, full size | WIDTH=25 DEPTH=8 | 1,156 | 1,332 | 0 | 170.2 / 0.0 | 43.3 % | +1004.7 / +68.4 | +1372.5 / +31.1 | 0 | 0 |
+| `hy_raster_block_queue_small` | rasterizer block queue, full size | WIDTH=23 DEPTH=8 (small build) | 1,071 | 1,212 | 0 | 155.5 / 0.0 | 44.2 % | +1006.0 / +63.3 | +1368.4 / +30.4 | 0 | 0 |
+| `hy_resolve_writeback_merge` | writeback segment merge, full size | - | 223 | 579 | 0 | 47.8 / 0.0 | 62.1 % | +471.4 / +64.2 | +733.9 / +41.0 | 0 | 0 |
 
 The logic of the units' own top levels lies in submodules of its own,
 which are the last nine blocks of the table, so every unit top is
