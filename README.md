@@ -368,11 +368,9 @@ runs and reports without failing. Both lists are empty at present.
    again.
    `hy_control_small` is 40,691 cells before layout, just above the 40,000
    of a block.
-   Several blocks carry a render state table or wide bank ports, so their
-   dies are set by their pins, and detailed routing of such a die needs
-   memory for its area: `hy_blend_quad` (6,682 port bits) was stopped by the
-   system at 13.7 GB, and the depth-stencil issue, early and late blocks
-   carry 6,500 to 7,900. The gate-level checks ran on the small build's netlist from
+   Several blocks carry wide bank ports, so their dies are set by their
+   pins, and detailed routing of such a die needs memory for its area. The
+   depth-stencil early and late blocks carry about 5,500 port bits. The gate-level checks ran on the small build's netlist from
    before the layout split.
 5. The binner's 256-bit triangle record is still registered in fourteen
    places, and `hy_blend` keeps a clear flag per pixel (2,048 in the large
