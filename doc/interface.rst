@@ -622,14 +622,17 @@ Software writes a descriptor and the render states to the staging registers
 and writes FRAME_PUSH. The push captures the descriptor and all 64 render
 states into the next queue slot, so later writes to the staging registers
 never affect a pushed frame. The queue holds four frames including the active
-one. A push takes up to 80 clocks (PREADY is held low meanwhile). A push to a
-full queue or of an invalid descriptor is refused with PSLVERR, changes
-nothing else, and sets ERR_STATUS.PUSH.
+one. PREADY is held low while the push copies the render states. A push to a
+full queue (QUEUE_LEVEL 4) or of an invalid descriptor is refused with
+PSLVERR. It sets ERR_STATUS.PUSH and IRQ_STATUS.ERROR and changes nothing
+else.
 
 The frame at the head of the queue becomes active when the previous frame is
 done. It bins its packet, renders, and is done when every tile has been
-written back and every write response has returned. Then IRQ_STATUS.FRAME_DONE
-is set and FRAMES_DONE increments.
+written back and every write response has returned. No AXI transaction of
+the frame is outstanding then. When a frame is done, IRQ_STATUS.FRAME_DONE is
+set, FRAMES_DONE increments and QUEUE_LEVEL falls by one, all in the same
+clock, so no register read sees one of these changes without the others.
 
 Passes
 ------
@@ -706,9 +709,7 @@ Registers
 =========
 
 The register map is given in the following table. Addresses are byte offsets
-on the APB bus. Reads of write-only fields return 0. An access to an unmapped
-address or a write to a read-only register completes with PSLVERR and has no
-other effect.
+on the APB bus. Reads of write-only fields return 0.
 
 ======  =================  ======  ===========================================
 Offset  Name               Access  Description
@@ -731,17 +732,17 @@ Offset  Name               Access  Description
 0x048   COLOR_BASE_LO      RW      Address bits 31:0
 0x04C   COLOR_BASE_HI      RW      [7:0] address bits 39:32
 0x050   COLOR_STRIDE       RW      Bytes between rows
-0x054   DS_BASE_LO         RW
-0x058   DS_BASE_HI         RW
-0x05C   SPILL_BASE_LO      RW
-0x060   SPILL_BASE_HI      RW
-0x064   HEAP_BASE_LO       RW
-0x068   HEAP_BASE_HI       RW
+0x054   DS_BASE_LO         RW      Address bits 31:0
+0x058   DS_BASE_HI         RW      [7:0] address bits 39:32
+0x05C   SPILL_BASE_LO      RW      Address bits 31:0
+0x060   SPILL_BASE_HI      RW      [7:0] address bits 39:32
+0x064   HEAP_BASE_LO       RW      Address bits 31:0
+0x068   HEAP_BASE_HI       RW      [7:0] address bits 39:32
 0x06C   HEAP_SIZE          RW      Bytes
-0x070   TILE_HDR_BASE_LO   RW
-0x074   TILE_HDR_BASE_HI   RW
-0x078   GROUP_HDR_BASE_LO  RW
-0x07C   GROUP_HDR_BASE_HI  RW
+0x070   TILE_HDR_BASE_LO   RW      Address bits 31:0
+0x074   TILE_HDR_BASE_HI   RW      [7:0] address bits 39:32
+0x078   GROUP_HDR_BASE_LO  RW      Address bits 31:0
+0x07C   GROUP_HDR_BASE_HI  RW      [7:0] address bits 39:32
 0x080   CLEAR_COLOR        RW      Packed in the target format
 0x084   CLEAR_DS           RW      [23:0] depth, [31:24] stencil
 0x100   Counters           RO      See Performance counters
@@ -749,13 +750,147 @@ Offset  Name               Access  Description
                                    ``0x1000 + 32*s + 4*w``
 ======  =================  ======  ===========================================
 
-STATUS.PHASE is 0 idle, 1 loading the frame, 2 binning, 3 flushing lists,
-4 rendering, 5 resetting the heap. All RW registers reset to 0.
+All RW registers reset to 0. Bits that the map does not name read 0 and
+ignore writes, except the reserved bits of the render state words, which
+read as written.
 
 A descriptor is valid when W and H are 1 to the build's maximum,
 COLOR_BASE, DS_BASE, SPILL_BASE, HEAP_BASE, TILE_HDR_BASE and GROUP_HDR_BASE
 are multiples of 64, COLOR_STRIDE is a multiple of 64 and at least ``4*W``,
 and HEAP_SIZE is a multiple of 64 and at least 192.
+
+A push leaves the staging registers (descriptor and render states) as they
+were, so the next frame needs only the words that change. Reads of them
+return the staged values, never those of a queued or active frame.
+
+APB access
+----------
+
+Accesses follow APB4. PPROT is ignored, and so is PSTRB on reads. A write
+changes only the bytes whose PSTRB bit is set. The actions of COUNTER_CLEAR,
+of the W1C bits of IRQ_STATUS and ERR_STATUS and of bit 0 of FRAME_PUSH take
+place only when PSTRB[0] is set. A write with PSTRB of 0 to a writable
+register completes without PSLVERR and changes nothing.
+
+No register is mapped at 0x024 to 0x03C, 0x088 to 0x0FC, 0x190 to 0xFFC, or
+0x1800 and above. The accesses that complete with PSLVERR are given in the
+following table. They return PRDATA of 0 and change no register other than
+those named. The first three cases do not depend on PSTRB.
+
+====================================================  ====================
+Access                                                Other effect
+====================================================  ====================
+Any access at an address that is not a multiple of 4  None
+Any access at an unmapped address                     None
+Write to a read-only register                         None
+Refused push (see Frame flow)                         ERR_STATUS.PUSH and
+                                                      IRQ_STATUS.ERROR set
+====================================================  ====================
+
+Every access holds PREADY low for a fixed number of clocks of its access
+phase, which does not depend on the frames in progress. The wait states are
+given in the following table.
+
+=======================================================  ===========
+Access                                                   Wait states
+=======================================================  ===========
+Accepted push                                            68
+Read of a render state word                              3
+Write of a render state word                             4
+Every other access, including those with PSLVERR         1
+=======================================================  ===========
+
+Identification
+--------------
+
+The values of ID and VERSION in this release are given in the following
+table. Bits 23:17 of VERSION read 0.
+
+=============================  ============  ============
+Field                          Large         Small
+=============================  ============  ============
+ID                             0x4859_5442   0x4859_5442
+VERSION [7:0], minor           0             0
+VERSION [15:8], major          1             1
+VERSION [16], small build      0             1
+VERSION [31:24], tile size     32            16
+VERSION, whole word            0x2000_0100   0x1001_0100
+=============================  ============  ============
+
+Status
+------
+
+The STATUS fields are given in the following table.
+
+===========  ====  ==========================================================
+Field        Bits  Value
+===========  ====  ==========================================================
+BUSY         0     1 while QUEUE_LEVEL is not 0
+PHASE        3:1   Phase of the active frame, 0 while no frame is active
+QUEUE_LEVEL  6:4   Frames accepted and not yet done, the active one included
+PARTIAL      7     The active or last frame has begun rendering a partial pass
+===========  ====  ==========================================================
+
+QUEUE_LEVEL rises by one as an accepted push completes and falls by one when
+a frame is done, so it ranges from 0 to 4. BUSY is therefore 1 from the
+completion of an accepted push until the last queued frame is done. It covers
+the load, heap resets, passes and AXI traffic of every queued frame, because
+a frame is done only after its last write response. With no further push, a
+STATUS read after the last queued frame is done returns 0 apart from PARTIAL.
+
+The phases are given in the following table. A frame is active from the
+start of its load to the end of its final pass, that is, in phases 1 to 5.
+PHASE never reads 6 or 7.
+
+=====  ===========  =========================================================
+PHASE  Name         Activity
+=====  ===========  =========================================================
+0      Idle         No frame active
+1      Load         Descriptor and render states of the head frame made active
+2      Binning      Stream accepted and triangles binned
+3      Flush        Cached list headers written out
+4      Rendering    Tiles of the pass rendered, then resolved or spilled
+5      Heap reset   Heap pointer and listed bitmaps reset for the next binning
+=====  ===========  =========================================================
+
+Every pass of a frame is a heap reset, binning, flush and rendering, so a
+frame with ``n`` partial renders takes ``n + 1`` passes, the last of them
+final. The phase sequences are given in the following table.
+
+=====================  ==================================================
+Frame                  PHASE values in order
+=====================  ==================================================
+Single pass            1, 5, 2, 3, 4, 0
+One partial render     1, 5, 2, 3, 4, 5, 2, 3, 4, 0
+``n`` partial renders  1, then 5, 2, 3, 4 repeated ``n + 1`` times, then 0
+=====================  ==================================================
+
+Reads see the phases in this order, but a phase shorter than the time
+between two reads can be missed. When another frame is queued, phase 0
+lasts exactly one clock, so reads usually see rendering followed by load.
+Binning can last as little as one or two clocks (for example for an empty
+packet, or when binning resumes with only the last triangle of the packet
+left), and no lower bound is given for rendering. Load, heap reset and flush each last at
+least 64 clocks.
+
+PARTIAL is cleared when a frame starts its load and set when the frame's
+first partial pass starts rendering (its first phase 4 that is followed by
+phase 5). It stays set through the remaining passes, the final one included,
+and after the frame is done until the next load starts. A frame that renders
+in one pass therefore never reads PARTIAL as 1, and after the last queued
+frame is done PARTIAL tells whether that frame had a partial render. PARTIAL
+is 0 after reset.
+
+Interrupts and errors
+---------------------
+
+IRQ_STATUS and ERR_STATUS bits are set by events and cleared by writing 1.
+An event that coincides with the write that clears its bit leaves the bit
+set, so no event is lost. IRQ_STATUS.FRAME_DONE is set when a frame is done.
+IRQ_STATUS.ERROR is set by every event that sets an ERR_STATUS bit, also when
+that bit is already set. The two registers are cleared separately, and
+clearing one leaves the other as it is. IRQ_ENABLE masks only ``o_irq``, and
+IRQ_STATUS bits are set whatever its value.
 
 Render state words
 ------------------
@@ -800,14 +935,12 @@ Performance counters
 --------------------
 
 Every counter is 64 bits, as a LO word at the offset below and a HI word at
-offset + 4. Reading LO captures HI, so a LO read followed by a HI read is
-consistent. CTRL.COUNTER_CLEAR zeroes all counters. The counters are given in
-the following table.
+offset + 4. The counters are given in the following table.
 
 ======  ======================================================
 Offset  Counts
 ======  ======================================================
-0x100   Cycles with a frame active
+0x100   Clocks with a frame active (PHASE 1 to 5)
 0x108   Triangles received
 0x110   Triangles culled
 0x118   Triangles malformed
@@ -824,5 +957,25 @@ Offset  Counts
 0x170   Partial renders
 0x178   AXI read beats
 0x180   AXI write beats
-0x188   Cycles with a shader request stalled
+0x188   Clocks with a shader request stalled
 ======  ======================================================
+
+A LO read returns bits 31:0 of its counter and captures bits 63:32 into one
+capture register shared by all counters. A HI read returns that register, so
+a LO read followed by the HI read of the same counter gives one consistent
+value. The capture register is 0 after reset and changes only on LO reads.
+
+A write to CTRL with PSTRB[0] set loads COUNTER_FREEZE from bit 1 and, when
+bit 0 is set, zeroes every counter. A write of 1 therefore also clears
+COUNTER_FREEZE. While COUNTER_FREEZE is 1 every counter holds its value, and
+events of that time are never counted. A clear discards the events counted
+before it. Either change takes effect at one point during the write. An
+event is counted when the unit that detects it reports it, which can be a
+few clocks after the related transfer at a port, so an event near the write
+can fall on either side of that point, but never on both. Every counted
+event belongs to a frame, and the counts of a frame are final once a read of
+STATUS, IRQ_STATUS or FRAMES_DONE has shown the frame done. With no further
+frame queued, reads, clears and freezes made after that act on exact counts.
+
+FRAMES_DONE is not a performance counter. It counts every frame done since
+reset, wraps at 2^32, and neither COUNTER_CLEAR nor COUNTER_FREEZE affects it.
