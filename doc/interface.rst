@@ -870,8 +870,8 @@ between two reads can be missed. When another frame is queued, phase 0
 lasts exactly one clock, so reads usually see rendering followed by load.
 Binning can last as little as one or two clocks (for example for an empty
 packet, or when binning resumes with only the last triangle of the packet
-left), and no lower bound is given for rendering. Load, heap reset and flush each last at
-least 64 clocks.
+left), and no lower bound is given for rendering. Load, heap reset and
+flush each last at least 64 clocks.
 
 PARTIAL is cleared when a frame starts its load and set when the frame's
 first partial pass starts rendering (its first phase 4 that is followed by
