@@ -207,6 +207,13 @@ void Session::write_register(uint32_t address, uint32_t value) {
   }
 }
 
+bool Session::staged(uint32_t address, uint32_t& value) const {
+  size_t slot = address / 4;
+  if (slot >= staged_.size() || !staged_known_[slot]) return false;
+  value = staged_[slot];
+  return true;
+}
+
 void Session::stage_states(const hy_ref::StateWords* states) {
   for (uint32_t state = 0; state < 64; state++) {
     for (uint32_t word = 0; word < 8; word++) {

@@ -98,6 +98,12 @@ class Session {
   void stage_states(const hy_ref::StateWords* states);
   void forget_staging() { std::fill(staged_known_.begin(), staged_known_.end(), false); }
   void send(int index, double gap_probability = 0.0);
+
+  // A staging register written through the session, and the value it was
+  // last given, when that is known
+  void write_register(uint32_t address, uint32_t value);
+  bool staged(uint32_t address, uint32_t& value) const;
+
   bool wait_frames(uint32_t count, uint64_t limit);
   bool check(int index);
   bool check_counters(const std::vector<int>& indices);
@@ -132,7 +138,6 @@ class Session {
  private:
   ShaderResponse shade(int lane, const ShaderRequest& request);
   void           check_write(uint32_t id, uint64_t address);
-  void           write_register(uint32_t address, uint32_t value);
 
   Harness&                 harness_;
   std::vector<uint32_t>    staged_;

@@ -4,6 +4,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <functional>
 #include <map>
 #include <set>
 #include <string>
@@ -241,6 +242,15 @@ bool rule_reset_push(TestContext& test) {
 // Counter control
 // ============================================================================
 
+// Testbench counts from here on, against which check_counters compares
+void rebase_counters(Harness& harness, Session& session) {
+  const AxiStats& axi  = harness.memory.stats();
+  session.counter_base = {axi.read_beats, axi.write_beats, harness.shader_stalls, session.shader_requests, 0};
+  harness.stream.on_accept = [&session](const StreamBeat&, uint64_t now) {
+    if (!session.counter_base.first_accept) session.counter_base.first_accept = now;
+  };
+}
+
 // COUNTER_CLEAR zeroes every counter and reads 0, COUNTER_FREEZE holds every
 // counter over a whole frame, and counting then resumes from the clear
 bool rule_counter_control(TestContext& test) {
@@ -275,11 +285,7 @@ bool rule_counter_control(TestContext& test) {
   harness.apb.write(reg::CTRL, 1);
   harness.apb.write(reg::CTRL, 0);
   harness.run([&]() { return harness.apb.idle(); }, 10000, "counter clear");
-  const AxiStats& axi  = harness.memory.stats();
-  session.counter_base = {axi.read_beats, axi.write_beats, harness.shader_stalls, session.shader_requests, 0};
-  harness.stream.on_accept = [&session](const StreamBeat&, uint64_t now) {
-    if (!session.counter_base.first_accept) session.counter_base.first_accept = now;
-  };
+  rebase_counters(harness, session);
   int index = session.add(frames[2]);
   session.prepare_memory(index);
   session.stage(index);
@@ -1122,6 +1128,886 @@ bool rule_spill_surfaces(TestContext& test) {
   return good && Log::errors() == 0;
 }
 
+// ============================================================================
+// APB access
+// ============================================================================
+
+constexpr uint32_t STATE_END = reg::STATE + 4 * STATE_WORDS;
+constexpr uint32_t ERR_MALFORMED = 0x10;
+
+void write_strobed(Harness& harness, uint32_t address, uint32_t data, uint32_t strobes, bool expect_error = false) {
+  harness.apb.write(address, data, expect_error, 80, strobes);
+}
+
+// Queued read, checked when it completes
+void expect_word(Harness& harness, uint32_t address, uint32_t mask, uint32_t want, const std::string& what) {
+  harness.apb.read(address, [=](uint32_t value, bool) {
+    if ((value & mask) == want) return;
+    Log::error("register", format("%s: 0x%04x reads 0x%08x under mask 0x%08x, expected 0x%08x", what.c_str(), address,
+                                  value & mask, mask, want));
+  });
+}
+
+bool drain(Harness& harness, const char* what) {
+  return harness.run([&]() { return harness.apb.idle(); }, 200000, what);
+}
+
+uint32_t named_mask(uint32_t address) {
+  if (address >= reg::STATE && address < STATE_END) return ~0u;
+  if (address == reg::CTRL) return 0x2u;
+  for (const Field& field : RW_FIELDS) {
+    if (field.address == address) return field.mask;
+  }
+  return 0;
+}
+
+// Wait states by the access kinds of the specification
+enum AccessKind { KIND_PUSH, KIND_STATE_READ, KIND_STATE_WRITE, KIND_ERROR, KIND_OTHER, KIND_COUNT };
+
+AccessKind access_kind(const ApbOp& op, bool error) {
+  if (error) return KIND_ERROR;
+  if (op.address >= reg::STATE && op.address < STATE_END) return op.write ? KIND_STATE_WRITE : KIND_STATE_READ;
+  if (op.write && op.address == reg::FRAME_PUSH && (op.data & op.strb & 1)) return KIND_PUSH;
+  return KIND_OTHER;
+}
+
+// While in scope, every completed access must have the wait states of its
+// kind, and every access with PSLVERR must return PRDATA of 0
+class AccessCheck {
+ public:
+  explicit AccessCheck(Harness& harness) : harness_(harness) {
+    harness.apb.on_complete = [this](const ApbOp& op, uint32_t data, bool error, int wait_states) {
+      static const int WAITS[KIND_COUNT] = {68, 3, 4, 1, 1};
+      AccessKind kind = access_kind(op, error);
+      seen_[kind]++;
+      if (wait_states != WAITS[kind] && ++wrong_ <= 8) {
+        Log::error("apb", format("%s 0x%04x strobes 0x%x%s: %d wait states, expected %d", op.write ? "write" : "read",
+                                 op.address, op.strb, error ? " with PSLVERR" : "", wait_states, WAITS[kind]));
+      }
+      if (error && data && ++wrong_ <= 8) {
+        Log::error("apb", format("%s 0x%04x with PSLVERR returns PRDATA 0x%08x", op.write ? "write" : "read",
+                                 op.address, data));
+      }
+    };
+  }
+  ~AccessCheck() { harness_.apb.on_complete = nullptr; }
+
+  // Each kind in the mask must have been seen, or the check showed nothing
+  void report(uint32_t kinds) const {
+    static const char* const NAMES[KIND_COUNT] = {"accepted pushes", "state reads", "state writes",
+                                                  "accesses with PSLVERR", "other accesses"};
+    std::string counts;
+    for (int kind = 0; kind < KIND_COUNT; kind++) {
+      counts += format("%s%llu %s", kind ? ", " : "", static_cast<unsigned long long>(seen_[kind]), NAMES[kind]);
+      if ((kinds >> kind & 1) && !seen_[kind]) Log::error("stimulus", format("no %s", NAMES[kind]));
+    }
+    printf("  wait states checked on %s\n", counts.c_str());
+  }
+
+ private:
+  Harness& harness_;
+  uint64_t seen_[KIND_COUNT] = {};
+  int      wrong_            = 0;
+};
+
+constexpr uint32_t ALL_KINDS = (1u << KIND_COUNT) - 1;
+
+std::vector<uint32_t> mapped_words() {
+  std::vector<uint32_t> words;
+  for (uint32_t address = reg::ID; address <= reg::FRAMES_DONE; address += 4) words.push_back(address);
+  for (uint32_t address = reg::RT_SIZE; address <= reg::CLEAR_DS; address += 4) words.push_back(address);
+  for (uint32_t address = reg::COUNTERS; address < reg::COUNTERS + 8 * reg::COUNTER_COUNT; address += 4) {
+    words.push_back(address);
+  }
+  for (uint32_t address = reg::STATE; address < STATE_END; address += 4) words.push_back(address);
+  return words;
+}
+
+using Snapshot = std::map<uint32_t, uint32_t>;
+
+// Every mapped word, read while no frame is active
+Snapshot read_all(Harness& harness) {
+  Snapshot values;
+  for (uint32_t address : mapped_words()) {
+    harness.apb.read(address, [&values, address](uint32_t value, bool) { values[address] = value; });
+  }
+  drain(harness, "reads of every register");
+  return values;
+}
+
+void expect_snapshot(const Snapshot& want, const Snapshot& seen, const char* what) {
+  int wrong = 0;
+  for (const auto& entry : want) {
+    auto found = seen.find(entry.first);
+    uint32_t value = found == seen.end() ? ~entry.second : found->second;
+    if (value != entry.second && ++wrong <= 8) {
+      Log::error("register", format("0x%04x reads 0x%08x %s, expected 0x%08x", entry.first, value, what, entry.second));
+    }
+  }
+  printf("  %d of %zu words differ %s\n", wrong, want.size(), what);
+}
+
+// The unmapped ranges in full below 0x1000, and their ends and a sample
+// above 0x1800
+std::vector<uint32_t> unmapped_words(Random& random) {
+  std::vector<uint32_t> words;
+  const uint32_t ranges[][2] = {{0x024, 0x03C}, {0x088, 0x0FC}, {0x190, 0xFFC}};
+  for (const auto& range : ranges) {
+    for (uint32_t address = range[0]; address <= range[1]; address += 4) words.push_back(address);
+  }
+  for (uint32_t address : {0x1800u, 0x1804u, 0x2000u, 0x8000u, 0xFFF8u, 0xFFFCu}) words.push_back(address);
+  for (int index = 0; index < 64; index++) words.push_back(0x1800 + 4 * random.below((0x10000 - 0x1800) / 4));
+  return words;
+}
+
+hy_ref::Frame malformed_frame(Random& random, int slot) {
+  hy_ref::Frame frame = small_random_frame(random, 64, 48, 30, slot);
+  hy_ref::Beat  beat  = hy_ref::triangle_beat(256, 256, 4, 2560, 512, 4, 512, 2560, 4, 64 + slot);
+  frame.beats.insert(frame.beats.begin() + 5, beat);
+  close_packet(frame);
+  return frame;
+}
+
+// A frame of one small triangle that waits for its packet once pushed
+int queue_frame(Session& session, int slot) {
+  hy_ref::Frame frame = default_frame(8 * slot + 24, 20, slot);
+  frame.beats.push_back(triangle(1, 1, 5, 20, 2, 5, 2, 19, 5, 0));
+  close_packet(frame);
+  int index = session.add(frame);
+  session.prepare_memory(index);
+  session.stage(index, false);
+  return index;
+}
+
+uint32_t queue_level(Harness& harness) { return read_word(harness, reg::STATUS) >> 4 & 7; }
+
+// PSLVERR cases with PRDATA 0 and nothing changed, writes that must change
+// nothing, byte lanes, actions only with PSTRB[0], and the wait states of
+// every access, all with PPROT and the read strobes at random
+bool rule_apb_access(TestContext& test) {
+  Harness&    harness = test.harness;
+  Session&    session = test.session;
+  Random&     random  = harness.random;
+  AccessCheck check(harness);
+  harness.apb.random_prot      = true;
+  harness.apb.random_read_strb = true;
+
+  // Counters, FRAMES_DONE, IRQ_STATUS and ERR_STATUS away from 0, and a
+  // valid descriptor staged, so that a stray push or clear shows
+  if (!run_frames(test, {malformed_frame(random, 0)})) return false;
+  Snapshot before = read_all(harness);
+  if (before[reg::IRQ_STATUS] != 3 || before[reg::ERR_STATUS] != ERR_MALFORMED ||
+      !before[reg::COUNTERS + 8 * reg::CNT_TRI_RECEIVED]) {
+    Log::error("stimulus", format("IRQ_STATUS 0x%x and ERR_STATUS 0x%x after the first frame",
+                                  before[reg::IRQ_STATUS], before[reg::ERR_STATUS]));
+  }
+
+  // Unmapped words, read-only registers and unaligned addresses, with any
+  // strobes
+  for (uint32_t address : unmapped_words(random)) {
+    harness.apb.read(address, nullptr, true);
+    write_strobed(harness, address, static_cast<uint32_t>(random.next()), random.below(16), true);
+  }
+  uint32_t strobes = 0;
+  for (uint32_t address : mapped_words()) {
+    bool read_only = address < reg::CTRL || address == reg::STATUS || address == reg::FRAMES_DONE ||
+                     (address >= reg::COUNTERS && address < reg::STATE);
+    if (read_only) write_strobed(harness, address, ~0u, strobes++ % 16, true);
+    if (address >= reg::STATE && random.below(16)) continue;
+    for (uint32_t offset = 1; offset < 4; offset++) {
+      harness.apb.read(address + offset, nullptr, true);
+      write_strobed(harness, address + offset, ~0u, strobes++ % 16, true);
+    }
+  }
+  drain(harness, "accesses with PSLVERR");
+  expect_snapshot(before, read_all(harness), "after accesses with PSLVERR");
+
+  // Writes with PSTRB 0, actions without PSTRB[0], and writes to bits that
+  // the map does not name
+  for (uint32_t address : mapped_words()) {
+    bool writable = named_mask(address) != 0;
+    if (writable && (address < reg::STATE || random.chance(0.1))) write_strobed(harness, address, ~0u, 0);
+  }
+  for (uint32_t address : {reg::CTRL, reg::IRQ_STATUS, reg::ERR_STATUS, reg::FRAME_PUSH}) {
+    for (uint32_t lanes = 0; lanes < 16; lanes += 2) write_strobed(harness, address, ~0u, lanes);
+  }
+  write_strobed(harness, reg::CTRL, ~3u, 0xF);
+  write_strobed(harness, reg::IRQ_STATUS, ~3u, 0xF);
+  write_strobed(harness, reg::ERR_STATUS, ~0x3Fu, 0xF);
+  write_strobed(harness, reg::FRAME_PUSH, ~1u, 0xF);
+  drain(harness, "writes that change nothing");
+  expect_snapshot(before, read_all(harness), "after writes with no effect");
+
+  // The actions with PSTRB[0] alone
+  write_strobed(harness, reg::IRQ_STATUS, 3, 1);
+  write_strobed(harness, reg::ERR_STATUS, ERR_ALL, 1);
+  write_strobed(harness, reg::CTRL, 1, 1);
+  expect_word(harness, reg::IRQ_STATUS, ~0u, 0, "IRQ_STATUS after W1C on byte 0 alone");
+  expect_word(harness, reg::ERR_STATUS, ~0u, 0, "ERR_STATUS after W1C on byte 0 alone");
+  drain(harness, "actions on byte 0");
+  expect_counters_zero(harness, "after COUNTER_CLEAR on byte 0 alone");
+
+  // Byte lanes of every RW register and of render state words
+  Snapshot shadow = read_all(harness);
+  std::vector<uint32_t> targets;
+  for (const Field& field : RW_FIELDS) targets.push_back(field.address);
+  for (int word = 0; word < 24; word++) targets.push_back(reg::STATE + 4 * random.below(STATE_WORDS));
+  for (uint32_t address : targets) {
+    for (uint32_t lanes = 0; lanes < 16; lanes++) {
+      uint32_t data  = static_cast<uint32_t>(random.next());
+      uint32_t bytes = 0;
+      for (int lane = 0; lane < 4; lane++) bytes |= (lanes >> lane & 1) ? 0xFFu << 8 * lane : 0;
+      uint32_t mask = named_mask(address);
+      uint32_t want = ((shadow[address] & ~bytes) | (data & bytes)) & mask;
+      write_strobed(harness, address, data, lanes);
+      expect_word(harness, address, ~0u, want, format("after a write with strobes 0x%x", lanes));
+      shadow[address] = want;
+    }
+  }
+  drain(harness, "byte lane writes");
+  session.forget_staging();
+
+  // A refused push changes ERR_STATUS.PUSH and IRQ_STATUS.ERROR alone
+  hy_ref::Frame bad = default_frame(64, 64, 1);
+  bad.desc.heap_size = 128;
+  session.add(bad);
+  session.stage(static_cast<int>(session.frames.size()) - 1, false);
+  drain(harness, "staging");
+  Snapshot staged = read_all(harness);
+  write_strobed(harness, reg::FRAME_PUSH, 1, 1, true);
+  drain(harness, "refused push");
+  staged[reg::ERR_STATUS] = ERR_PUSH;
+  staged[reg::IRQ_STATUS] = 2;
+  expect_snapshot(staged, read_all(harness), "after a refused push");
+  session.frames.pop_back();
+  session.forget_staging();
+
+  // Pushes on byte 0 alone fill the queue, with more pushes and the wait
+  // states checked while the frames are queued and while they run
+  std::vector<int> indices;
+  for (int slot = 1; slot <= 4; slot++) {
+    indices.push_back(queue_frame(session, slot));
+    write_strobed(harness, reg::FRAME_PUSH, static_cast<uint32_t>(random.next()) | 1, 1);
+    uint32_t level = queue_level(harness);
+    if (level != static_cast<uint32_t>(slot)) {
+      Log::error("register", format("QUEUE_LEVEL %u after %d pushes on byte 0", level, slot));
+    }
+  }
+  write_strobed(harness, reg::FRAME_PUSH, 1, 0xF, true);
+  write_strobed(harness, reg::FRAME_PUSH, 1, 0);
+  write_strobed(harness, reg::FRAME_PUSH, 1, 0xE);
+  if (queue_level(harness) != 4) Log::error("register", "QUEUE_LEVEL not 4 after the refused pushes");
+  for (int index : indices) session.send(index);
+  bool good = session.wait_frames(5, 400000);
+  for (int index : indices) good = good && session.check(index);
+  check.report(ALL_KINDS);
+  return good && Log::errors() == 0;
+}
+
+// ============================================================================
+// Register bits and staging
+// ============================================================================
+
+// Bits that the map does not name read 0
+void expect_unnamed_zero(Harness& harness, const char* when) {
+  const uint32_t named[][2] = {
+      {reg::CTRL, 0x2u},       {reg::STATUS, 0xFFu}, {reg::IRQ_STATUS, 0x3u},
+      {reg::IRQ_ENABLE, 0x3u}, {reg::ERR_STATUS, ERR_ALL}, {reg::FRAME_PUSH, 0u},
+  };
+  for (const auto& item : named) expect_word(harness, item[0], ~item[1], 0, format("unnamed bits %s", when));
+  for (const Field& field : RW_FIELDS) {
+    expect_word(harness, field.address, ~field.mask, 0, format("unnamed bits %s", when));
+  }
+  drain(harness, "reads of unnamed bits");
+}
+
+// Every staging register must read the value last written through the
+// session, less the bits that the map does not name
+void expect_staged(Harness& harness, const Session& session, const char* when) {
+  int checked = 0;
+  for (uint32_t address : mapped_words()) {
+    uint32_t mask = named_mask(address), value = 0;
+    if (address == reg::CTRL || address == reg::IRQ_ENABLE || !session.staged(address, value)) continue;
+    expect_word(harness, address, ~0u, value & mask, format("staged value %s", when));
+    checked++;
+  }
+  drain(harness, "reads of the staging registers");
+  printf("  %d staging words read %s\n", checked, when);
+  if (checked != 18 + static_cast<int>(STATE_WORDS)) Log::error("stimulus", "staging registers not all written");
+}
+
+// ID and VERSION of the build, unnamed bits read 0 and ignore writes, and
+// the staging registers read their staged values after pushes and while
+// the pushed frames are queued and run
+bool rule_register_bits(TestContext& test) {
+  Harness&    harness = test.harness;
+  Session&    session = test.session;
+  Random&     random  = harness.random;
+  AccessCheck check(harness);
+
+  expect_word(harness, reg::ID, ~0u, 0x48595442u, "ID");
+  expect_word(harness, reg::VERSION, ~0u, build().small ? 0x10010100u : 0x20000100u, "VERSION");
+  expect_unnamed_zero(harness, "out of reset");
+
+  // Every bit written 1, then 0
+  for (uint32_t pattern : {~0u, 0u}) {
+    for (const Field& field : RW_FIELDS) {
+      uint32_t data = field.address == reg::CTRL ? pattern & ~1u : pattern;
+      harness.apb.write(field.address, data);
+      expect_word(harness, field.address, ~0u, data & named_mask(field.address), "after a write of every bit");
+    }
+    for (uint32_t address : {reg::IRQ_STATUS, reg::ERR_STATUS, reg::FRAME_PUSH}) {
+      harness.apb.write(address, pattern & ~0x3Fu);
+    }
+  }
+  expect_unnamed_zero(harness, "after writes of every bit");
+  if (queue_level(harness)) Log::error("register", "a write of unnamed FRAME_PUSH bits pushed a frame");
+
+  // Two frames pushed, then other values staged while they wait
+  std::vector<int> indices;
+  for (int slot = 0; slot < 2; slot++) {
+    int index = session.add(small_random_frame(random, 64 + 16 * slot, 48, 40, slot));
+    session.prepare_memory(index);
+    session.stage(index);
+    drain(harness, "staging and push");
+    expect_staged(harness, session, format("after push %d", slot).c_str());
+    indices.push_back(index);
+  }
+  expect_unnamed_zero(harness, "with two frames queued");
+  for (uint32_t address : mapped_words()) {
+    if ((address >= reg::RT_SIZE && address <= reg::CLEAR_DS) || address >= reg::STATE) {
+      session.write_register(address, static_cast<uint32_t>(random.next()));
+    }
+  }
+  expect_staged(harness, session, "restaged with two frames queued");
+
+  for (int index : indices) session.send(index);
+  bool good = session.wait_frames(2, 400000);
+  for (int index : indices) good = good && session.check(index);
+  expect_staged(harness, session, "after both frames");
+  expect_unnamed_zero(harness, "after both frames");
+  check.report(1u << KIND_PUSH | 1u << KIND_STATE_READ | 1u << KIND_STATE_WRITE | 1u << KIND_OTHER);
+  return good && Log::errors() == 0;
+}
+
+// ============================================================================
+// Phases
+// ============================================================================
+
+struct PhaseSample {
+  uint64_t now;
+  uint32_t status;
+  uint32_t pushes;
+  int      outstanding;
+};
+
+struct PhaseStep {
+  uint32_t phase;
+  int      frame;
+  int      pass;
+  bool     may_miss;
+};
+
+// Reads STATUS back to back until one read satisfies the stop condition
+bool sample_status(Harness& harness, std::vector<PhaseSample>& samples, uint32_t pushes,
+                   const std::function<bool(uint32_t)>& stop, uint64_t limit, const char* what) {
+  bool waiting = false, stopped = false;
+  return harness.run(
+      [&]() {
+        if (stopped) return true;
+        if (!waiting && harness.apb.idle()) {
+          waiting = true;
+          harness.apb.read(reg::STATUS, [&](uint32_t value, bool) {
+            int outstanding = harness.memory.reads_outstanding() + harness.memory.writes_outstanding();
+            samples.push_back({harness.now(), value, pushes, outstanding});
+            stopped = stop(value);
+            waiting = false;
+          });
+        }
+        return false;
+      },
+      limit, what);
+}
+
+// The phase sequence of the specification for frames with the given
+// partial renders. Binning, rendering and the idle clock between queued
+// frames can fall between two reads; load, heap reset and flush cannot.
+std::vector<PhaseStep> phase_steps(const std::vector<uint64_t>& partials, const std::vector<bool>& queued) {
+  std::vector<PhaseStep> steps = {{0, -1, 0, true}};
+  for (int frame = 0; frame < static_cast<int>(partials.size()); frame++) {
+    steps.push_back({1, frame, 0, false});
+    for (int pass = 0; pass <= static_cast<int>(partials[frame]); pass++) {
+      steps.push_back({5, frame, pass, false});
+      steps.push_back({2, frame, pass, true});
+      steps.push_back({3, frame, pass, false});
+      steps.push_back({4, frame, pass, true});
+    }
+    steps.push_back({0, frame, 0, queued[frame]});
+  }
+  return steps;
+}
+
+struct PhaseRun {
+  size_t first;
+  size_t last;
+  size_t step;
+};
+
+// Runs of equal PHASE, each matched to its step; false when the order
+// differs from the specification
+bool match_phases(const std::vector<PhaseSample>& samples, const std::vector<PhaseStep>& steps,
+                  std::vector<PhaseRun>& runs) {
+  size_t step = 0;
+  for (size_t index = 0; index < samples.size(); index++) {
+    uint32_t phase = samples[index].status >> 1 & 7;
+    if (!runs.empty() && phase == steps[runs.back().step].phase) {
+      runs.back().last = index;
+      continue;
+    }
+    size_t next = runs.empty() ? 0 : step + 1;
+    while (next < steps.size() && steps[next].phase != phase && steps[next].may_miss) next++;
+    if (next == steps.size() || steps[next].phase != phase) {
+      Log::error("status", format("PHASE %u at clock %llu after step %zu of %zu (PHASE %u)", phase,
+                                  static_cast<unsigned long long>(samples[index].now), step + 1, steps.size(),
+                                  steps[step].phase));
+      return false;
+    }
+    step = next;
+    runs.push_back({index, index, step});
+  }
+  if (step + 1 != steps.size()) {
+    Log::error("status", format("the PHASE sequence ended at step %zu of %zu", step + 1, steps.size()));
+    return false;
+  }
+  return true;
+}
+
+// Field rules of every sample against its matched step
+void check_phase_samples(const std::vector<PhaseSample>& samples, const std::vector<PhaseStep>& steps,
+                         const std::vector<PhaseRun>& runs, const std::vector<uint64_t>& partials) {
+  int      wrong = 0;
+  uint64_t shortest = ~0ull;
+  auto     fail = [&](const PhaseSample& sample, const std::string& text) {
+    if (++wrong <= 12) {
+      Log::error("status", format("STATUS 0x%02x at clock %llu: %s", sample.status,
+                                  static_cast<unsigned long long>(sample.now), text.c_str()));
+    }
+  };
+  for (size_t run = 0; run < runs.size(); run++) {
+    const PhaseStep& step = steps[runs[run].step];
+
+    // Load, heap reset and flush last at least 64 clocks, and the idle
+    // clock between queued frames is seen by one read at most
+    bool inside = run > 0 && run + 1 < runs.size();
+    if (inside && (step.phase == 1 || step.phase == 3 || step.phase == 5)) {
+      uint64_t longest = samples[runs[run + 1].first].now - samples[runs[run - 1].last].now - 1;
+      shortest         = std::min(shortest, longest);
+      if (longest < 64) fail(samples[runs[run].first], format("PHASE %u lasted %llu clocks at most", step.phase,
+                                                              static_cast<unsigned long long>(longest)));
+    }
+    if (step.phase == 0 && step.may_miss && step.frame >= 0 && runs[run].last > runs[run].first) {
+      fail(samples[runs[run].last], "PHASE 0 seen by two reads between queued frames");
+    }
+
+    for (size_t index = runs[run].first; index <= runs[run].last; index++) {
+      const PhaseSample& sample  = samples[index];
+      uint32_t           busy    = sample.status & 1;
+      uint32_t           level   = sample.status >> 4 & 7;
+      uint32_t           partial = sample.status >> 7 & 1;
+      if (busy != (level != 0)) fail(sample, "BUSY differs from QUEUE_LEVEL not 0");
+      if (!busy && sample.outstanding) fail(sample, "not BUSY with AXI transactions outstanding");
+
+      // Frames before the active one are done, and the one that has just
+      // ended may still wait for write responses in PHASE 0
+      uint32_t done = step.frame < 0 ? 0 : static_cast<uint32_t>(step.frame);
+      bool     left = step.phase == 0 && step.frame >= 0;
+      if (level != sample.pushes - done && !(left && level == sample.pushes - done - 1)) {
+        fail(sample, format("QUEUE_LEVEL %u with %u pushes and %u frames done", level, sample.pushes, done));
+      }
+
+      bool had_partial = step.frame >= 0 && partials[step.frame] > 0;
+      bool want        = step.phase == 0 ? had_partial
+                                         : step.pass > 0 || (step.phase == 4 && had_partial);
+      if (step.phase == 1) want = false;
+      if (partial != want) fail(sample, format("PARTIAL %u in pass %d of frame %d", partial, step.pass, step.frame));
+    }
+  }
+  printf("  %zu STATUS reads in %zu runs, shortest bound on load, heap reset and flush %llu clocks\n", samples.size(),
+         runs.size(), static_cast<unsigned long long>(shortest));
+}
+
+// Frames with known partial renders, one of them rendered in one pass,
+// read back to back through every phase
+bool rule_status_phases(TestContext& test) {
+  Harness&    harness = test.harness;
+  Session&    session = test.session;
+  Random&     random  = harness.random;
+  const int   T       = build().tile_px;
+  AccessCheck check(harness);
+
+  const uint32_t heaps[] = {320, 0, 192, 0};
+  std::vector<int>      indices;
+  std::vector<uint64_t> partials;
+  for (int slot = 0; slot < 4; slot++) {
+    hy_ref::Frame frame = default_frame(3 * T, 2 * T, slot);
+    if (heaps[slot]) {
+      frame.desc.store_ds  = true;
+      frame.desc.heap_size = heaps[slot];
+      for (auto& state : frame.states) state = random_state(random, true);
+      add_single_tile(random, frame, 16);
+    } else {
+      frame = small_random_frame(random, 48, 40, 24, slot);
+    }
+    int              index    = session.add(frame);
+    const FrameCase& entry    = session.frames[index];
+    bool             planned  = heaps[slot] ? entry.expected.passes_known && entry.expected.partial_renders > 0
+                                            : entry.single_pass;
+    if (!planned) {
+      Log::error("stimulus", format("frame %d: partial renders not known or not as planned", slot));
+      return false;
+    }
+    partials.push_back(heaps[slot] ? entry.expected.partial_renders : 0);
+    indices.push_back(index);
+    session.prepare_memory(index);
+  }
+  printf("  partial renders by the heap rule: %llu, %llu, %llu, %llu\n", static_cast<unsigned long long>(partials[0]),
+         static_cast<unsigned long long>(partials[1]), static_cast<unsigned long long>(partials[2]),
+         static_cast<unsigned long long>(partials[3]));
+
+  // Frame 0 loads and waits in binning while frames 1 and 2 are pushed
+  std::vector<PhaseSample> samples;
+  uint32_t                 pushes = 0;
+  auto                     push   = [&](int slot) {
+    session.stage(indices[slot]);
+    drain(harness, "staging and push");
+    pushes++;
+    sample_status(harness, samples, pushes, [](uint32_t) { return true; }, 1000, "STATUS read");
+    uint32_t level = samples.back().status >> 4 & 7;
+    if (level != pushes - static_cast<uint32_t>(slot == 3 ? 3 : 0)) {
+      Log::error("status", format("QUEUE_LEVEL %u right after push %d", level, slot));
+    }
+  };
+  sample_status(harness, samples, 0, [](uint32_t) { return true; }, 1000, "STATUS read");
+  push(0);
+  bool good = sample_status(harness, samples, pushes, [](uint32_t value) { return (value >> 1 & 7) == 2; }, 20000,
+                            "binning of frame 0");
+  push(1);
+  push(2);
+  for (int slot = 0; slot < 3; slot++) session.send(indices[slot]);
+  uint64_t limit = 0;
+  for (int index : indices) limit += cycle_budget(session.frames[index]);
+  good = good && sample_status(harness, samples, pushes, [](uint32_t value) { return (value & 0x7F) == 0; }, limit,
+                               "frames 0 to 2 done");
+  if (!good) return false;
+  wait_clocks(harness, 50);
+  expect_register(harness, reg::FRAMES_DONE, ~0u, 3, "FRAMES_DONE after three frames");
+  sample_status(harness, samples, pushes, [](uint32_t) { return true; }, 1000, "STATUS read");
+
+  // Frame 3, one pass, from idle
+  push(3);
+  session.send(indices[3]);
+  good = sample_status(harness, samples, pushes, [](uint32_t value) { return (value & 0x7F) == 0; }, limit,
+                       "frame 3 done");
+  if (!good) return false;
+  wait_clocks(harness, 50);
+  sample_status(harness, samples, pushes, [](uint32_t) { return true; }, 1000, "STATUS read");
+
+  std::string order;
+  for (size_t index = 0; index < samples.size(); index++) {
+    uint32_t phase = samples[index].status >> 1 & 7;
+    if (!index || phase != (samples[index - 1].status >> 1 & 7)) order += format(" %u", phase);
+  }
+  printf("  PHASE as read:%s\n", order.c_str());
+  std::vector<PhaseStep> steps = phase_steps(partials, {true, true, false, false});
+  std::vector<PhaseRun>  runs;
+  if (match_phases(samples, steps, runs)) check_phase_samples(samples, steps, runs, partials);
+  for (int index : indices) good &= session.check(index);
+  check.report(1u << KIND_PUSH | 1u << KIND_STATE_WRITE | 1u << KIND_OTHER);
+  return good && Log::errors() == 0;
+}
+
+// ============================================================================
+// Frame done and error events
+// ============================================================================
+
+struct DoneRead {
+  uint32_t address;
+  uint32_t value;
+  uint64_t now;
+};
+
+// Reads FRAMES_DONE, STATUS and IRQ_STATUS in turn, with random gaps, until
+// FRAMES_DONE reaches the count and each has been read after that
+bool read_done_registers(Harness& harness, std::vector<DoneRead>& reads, uint32_t count, uint64_t limit) {
+  static const uint32_t ORDER[] = {reg::FRAMES_DONE, reg::STATUS, reg::IRQ_STATUS};
+  bool waiting = false;
+  int  turn = 0, after = -1;
+  harness.apb.gap = 0.4;
+  bool good = harness.run(
+      [&]() {
+        if (after >= 3) return true;
+        if (!waiting && harness.apb.idle()) {
+          waiting          = true;
+          uint32_t address = ORDER[turn++ % 3];
+          harness.apb.read(address, [&, address](uint32_t value, bool) {
+            reads.push_back({address, value, harness.now()});
+            if (after >= 0) after++;
+            if (address == reg::FRAMES_DONE && value >= count && after < 0) after = 0;
+            waiting = false;
+          });
+        }
+        return false;
+      },
+      limit, format("frame %u done", count));
+  harness.apb.gap = 0.0;
+  return good;
+}
+
+// FRAME_DONE, FRAMES_DONE and QUEUE_LEVEL change in one clock, so in the
+// order of the reads no register may show the frame done before another
+// shows it not done
+void check_done_together(const std::vector<DoneRead>& reads, uint32_t frame, uint32_t pushes) {
+  int      seen_done = -1;
+  uint64_t last_before = 0, first_after = 0;
+  for (const DoneRead& read : reads) {
+    int done = -1;
+    if (read.address == reg::FRAMES_DONE) {
+      done = read.value == frame + 1 ? 1 : read.value == frame ? 0 : -1;
+    } else if (read.address == reg::STATUS) {
+      uint32_t level = read.value >> 4 & 7;
+      done           = level == pushes - frame - 1 ? 1 : level == pushes - frame ? 0 : -1;
+    } else {
+      done = static_cast<int>(read.value & 1);
+    }
+    if (done < 0) {
+      Log::error("irq", format("frame %u: 0x%03x reads 0x%08x", frame, read.address, read.value));
+    } else if (done == 0 && seen_done == 1) {
+      Log::error("irq", format("frame %u: 0x%03x reads 0x%08x at clock %llu, after another register showed the "
+                               "frame done", frame, read.address, read.value,
+                               static_cast<unsigned long long>(read.now)));
+    }
+    if (done == 0 && seen_done != 1) last_before = read.now;
+    if (done == 1 && seen_done != 1) first_after = read.now;
+    if (done >= 0) seen_done = std::max(seen_done, done);
+  }
+  printf("  frame %u done between reads at clocks %llu and %llu\n", frame, static_cast<unsigned long long>(last_before),
+         static_cast<unsigned long long>(first_after));
+}
+
+// FRAME_DONE, FRAMES_DONE and QUEUE_LEVEL of four queued frames, ERROR for
+// every error event, the two W1C registers cleared separately, and
+// IRQ_ENABLE masking only the interrupt
+bool rule_irq_events(TestContext& test) {
+  Harness&    harness = test.harness;
+  Session&    session = test.session;
+  Random&     random  = harness.random;
+  AccessCheck check(harness);
+  bool        irq_seen = false;
+  harness.on_cycle     = [&](uint64_t) { irq_seen |= harness.irq; };
+
+  // Four frames wait for their packets, then finish one at a time
+  std::vector<int> indices;
+  for (int slot = 0; slot < 4; slot++) {
+    indices.push_back(session.add(small_random_frame(random, 48, 40, 20, slot)));
+    session.prepare_memory(indices.back());
+    session.stage(indices.back());
+    drain(harness, "staging and push");
+    if (queue_level(harness) != static_cast<uint32_t>(slot + 1)) {
+      Log::error("status", format("QUEUE_LEVEL not %d after push %d", slot + 1, slot));
+    }
+  }
+  bool good = true;
+  for (uint32_t frame = 0; good && frame < 4; frame++) {
+    harness.apb.write(reg::IRQ_STATUS, 1);
+    expect_register(harness, reg::IRQ_STATUS, 0x1, 0, "FRAME_DONE before the frame's packet");
+    session.send(indices[frame]);
+    std::vector<DoneRead> reads;
+    good = read_done_registers(harness, reads, frame + 1, cycle_budget(session.frames[indices[frame]]));
+    check_done_together(reads, frame, 4);
+  }
+  harness.on_cycle = nullptr;
+  if (!good) return false;
+  for (int index : indices) good &= session.check(index);
+  if (irq_seen) Log::error("irq", "interrupt with IRQ_ENABLE 0");
+  expect_register(harness, reg::IRQ_STATUS, ~0u, 1, "IRQ_STATUS after the frames with IRQ_ENABLE 0");
+
+  // Refused pushes, the second with ERR_STATUS.PUSH still set
+  harness.apb.write(reg::IRQ_ENABLE, 2);
+  harness.apb.write(reg::IRQ_STATUS, 3);
+  refused_push(session, harness);
+  expect_register(harness, reg::IRQ_STATUS, ~0u, 2, "IRQ_STATUS after a refused push");
+  expect_irq(harness, true, "with ERROR set and enabled");
+  harness.apb.write(reg::IRQ_STATUS, 2);
+  expect_register(harness, reg::ERR_STATUS, ~0u, ERR_PUSH, "ERR_STATUS after IRQ_STATUS.ERROR was cleared");
+  expect_irq(harness, false, "after IRQ_STATUS.ERROR was cleared");
+  refused_push(session, harness);
+  expect_register(harness, reg::IRQ_STATUS, ~0u, 2, "IRQ_STATUS after a refused push with ERR_STATUS.PUSH set");
+  expect_irq(harness, true, "after a second refused push");
+  harness.apb.write(reg::ERR_STATUS, ERR_PUSH);
+  expect_register(harness, reg::IRQ_STATUS, ~0u, 2, "IRQ_STATUS after ERR_STATUS was cleared");
+  expect_register(harness, reg::ERR_STATUS, ~0u, 0, "ERR_STATUS after W1C");
+
+  // ERROR set with its enable clear
+  harness.apb.write(reg::IRQ_ENABLE, 1);
+  harness.apb.write(reg::IRQ_STATUS, 2);
+  expect_irq(harness, false, "with IRQ_ENABLE 1 and no bit set");
+  refused_push(session, harness);
+  expect_register(harness, reg::IRQ_STATUS, ~0u, 2, "IRQ_STATUS after a refused push with ERROR masked");
+  expect_irq(harness, false, "with ERROR set and masked");
+  harness.apb.write(reg::IRQ_STATUS, 2);
+
+  // Malformed triangles in two frames, the second with ERR_STATUS.MALFORMED
+  // still set
+  harness.apb.write(reg::IRQ_ENABLE, 0);
+  harness.apb.write(reg::ERR_STATUS, ERR_ALL);
+  for (int slot = 0; good && slot < 2; slot++) {
+    good = run_frames(test, {malformed_frame(random, slot)});
+    expect_register(harness, reg::ERR_STATUS, ~0u, ERR_MALFORMED, format("ERR_STATUS after malformed frame %d", slot));
+    expect_register(harness, reg::IRQ_STATUS, ~0u, 3, format("IRQ_STATUS after malformed frame %d", slot));
+    harness.apb.write(reg::IRQ_STATUS, 3);
+  }
+  check.report(1u << KIND_PUSH | 1u << KIND_STATE_WRITE | 1u << KIND_ERROR | 1u << KIND_OTHER);
+  return good && Log::errors() == 0;
+}
+
+// ============================================================================
+// Counter freeze and clear
+// ============================================================================
+
+std::vector<uint64_t> counter_values(Session& session) {
+  std::vector<uint64_t> values;
+  session.read_counters(values);
+  return values;
+}
+
+void expect_counters(const std::vector<uint64_t>& want, const std::vector<uint64_t>& seen, const char* what) {
+  for (int counter = 0; counter < reg::COUNTER_COUNT; counter++) {
+    if (seen[counter] == want[counter]) continue;
+    Log::error("counter", format("counter 0x%03x reads %llu %s, expected %llu", reg::COUNTERS + 8 * counter,
+                                 static_cast<unsigned long long>(seen[counter]), what,
+                                 static_cast<unsigned long long>(want[counter])));
+  }
+}
+
+uint64_t beats(const AxiStats& axi, bool write) { return write ? axi.write_beats : axi.read_beats; }
+
+// Capture register 0 after reset, clear and freeze by the CTRL write with
+// PSTRB[0], events of frozen time never counted, FRAMES_DONE unaffected, and
+// counts final once IRQ_STATUS or STATUS shows the frame done
+bool rule_counter_freeze(TestContext& test) {
+  Harness&        harness = test.harness;
+  Session&        session = test.session;
+  Random&         random  = harness.random;
+  const AxiStats& axi     = harness.memory.stats();
+  AccessCheck     check(harness);
+  std::vector<hy_ref::Frame> frames;
+  for (int slot = 0; slot < 5; slot++) {
+    hy_ref::Frame frame = default_frame(80, 64, slot);
+    for (auto& state : frame.states) state = counter_state(random, true);
+    for (int index = 0; index < 80; index++) {
+      frame.beats.push_back(random_triangle(random, frame.desc, 1, 500, random.below(64)));
+    }
+    close_packet(frame);
+    frames.push_back(frame);
+  }
+
+  // HI words before any LO read
+  for (int counter = 0; counter < reg::COUNTER_COUNT; counter++) {
+    expect_word(harness, reg::COUNTERS + 8 * counter + 4, ~0u, 0, "HI word before any LO read");
+  }
+  drain(harness, "HI reads");
+
+  bool good = run_frames(test, {frames[0]}, 0.0, true);
+  std::vector<uint64_t> counted = counter_values(session);
+  write_strobed(harness, reg::CTRL, 3, 0xE);
+  expect_register(harness, reg::CTRL, ~0u, 0, "CTRL after a write without PSTRB[0]");
+  expect_counters(counted, counter_values(session), "after a CTRL write without PSTRB[0]");
+
+  // Clear and freeze in one write, then a whole frame frozen
+  harness.apb.write(reg::CTRL, 3);
+  expect_register(harness, reg::CTRL, ~0u, 2, "CTRL after a write of 3");
+  expect_counters_zero(harness, "after a write of 3 to CTRL");
+  int index = session.add(frames[1]);
+  session.prepare_memory(index);
+  session.stage(index);
+  session.send(index);
+  good = good && session.wait_frames(2, cycle_budget(session.frames[index]));
+  good = good && session.check(index);
+  expect_counters_zero(harness, "after a frozen frame");
+  expect_register(harness, reg::FRAMES_DONE, ~0u, 2, "FRAMES_DONE after a frozen frame");
+  harness.apb.write(reg::CTRL, 0);
+  wait_clocks(harness, 300);
+  expect_counters_zero(harness, "after the freeze ended");
+
+  // A write of 1 clears and unfreezes, then a freeze in mid-frame
+  harness.apb.write(reg::CTRL, 2);
+  harness.apb.write(reg::CTRL, 1);
+  expect_register(harness, reg::CTRL, ~0u, 0, "CTRL after a write of 1 to a frozen CTRL");
+  drain(harness, "counter clear");
+  uint64_t start[2] = {beats(axi, false), beats(axi, true)};
+  index = session.add(frames[2]);
+  session.prepare_memory(index);
+  session.stage(index);
+  session.send(index);
+  good = good && harness.run([&]() { return axi.write_beats > start[1] + 40; }, 100000, "write beats of frame 2");
+  uint64_t issued[2] = {beats(axi, false), beats(axi, true)};
+  harness.apb.write(reg::CTRL, 2);
+  drain(harness, "counter freeze");
+  uint64_t frozen[2] = {beats(axi, false), beats(axi, true)};
+  std::vector<uint64_t> held = counter_values(session);
+  good = good && session.wait_frames(3, cycle_budget(session.frames[index]));
+  expect_counters(held, counter_values(session), "after the rest of the frame frozen");
+  uint64_t end[2] = {beats(axi, false), beats(axi, true)};
+  harness.apb.write(reg::CTRL, 0);
+  wait_clocks(harness, 300);
+  expect_counters(held, counter_values(session), "after the freeze ended");
+
+  // Bus beats are counted up to the point of the freeze write, and a few
+  // clocks of reporting delay may fall before it
+  for (int write = 0; write < 2; write++) {
+    const int kind  = write ? reg::CNT_AXI_WRITES : reg::CNT_AXI_READS;
+    uint64_t  value = held[kind];
+    printf("  AXI %s beats: %llu counted, %llu before the freeze write, %llu by its end, %llu in the frame\n",
+           write ? "write" : "read", static_cast<unsigned long long>(value),
+           static_cast<unsigned long long>(issued[write] - start[write]),
+           static_cast<unsigned long long>(frozen[write] - start[write]),
+           static_cast<unsigned long long>(end[write] - start[write]));
+    if (value > frozen[write] - start[write] || value + 16 < issued[write] - start[write]) {
+      Log::error("counter", format("AXI %s beats counted outside the bounds of the freeze", write ? "write" : "read"));
+    }
+    if (end[write] <= frozen[write] + 16) Log::error("stimulus", "too few beats after the freeze");
+  }
+  expect_register(harness, reg::FRAMES_DONE, ~0u, 3, "FRAMES_DONE after a freeze in mid-frame");
+
+  // Counts final once IRQ_STATUS, then STATUS, shows the frame done
+  for (int slot = 3; good && slot < 5; slot++) {
+    harness.apb.write(reg::CTRL, 1);
+    harness.apb.write(reg::IRQ_STATUS, 3);
+    drain(harness, "counter clear");
+    rebase_counters(harness, session);
+    index = session.add(frames[slot]);
+    session.prepare_memory(index);
+    session.stage(index);
+    session.send(index);
+    uint32_t address = slot == 3 ? reg::IRQ_STATUS : reg::STATUS;
+    uint32_t value   = slot == 3 ? 0 : 1;
+    good = harness.run(
+        [&]() {
+          if (!harness.apb.idle()) return false;
+          if ((value & 1) == (slot == 3 ? 1u : 0u)) return true;
+          harness.apb.read(address, [&value](uint32_t data, bool) { value = data; });
+          return false;
+        },
+        cycle_budget(session.frames[index]), format("frame %d done", slot));
+    good = good && session.check_counters({index});
+    harness.stream.on_accept = nullptr;
+    good = good && session.check(index);
+  }
+  expect_register(harness, reg::FRAMES_DONE, ~0u, 5, "FRAMES_DONE after five frames and clears");
+  check.report(1u << KIND_PUSH | 1u << KIND_STATE_WRITE | 1u << KIND_OTHER);
+  return good && Log::errors() == 0;
+}
+
 }  // namespace
 
 // ============================================================================
@@ -1144,6 +2030,11 @@ const std::vector<TestEntry>& rule_tests() {
       {"rule_axi_header_write", rule_axi_header_write, false},
       {"rule_pass_counters", rule_pass_counters, false},
       {"rule_spill_surfaces", rule_spill_surfaces, false},
+      {"rule_apb_access", rule_apb_access, false},
+      {"rule_register_bits", rule_register_bits, false},
+      {"rule_status_phases", rule_status_phases, false},
+      {"rule_irq_events", rule_irq_events, false},
+      {"rule_counter_freeze", rule_counter_freeze, false},
   };
   return list;
 }

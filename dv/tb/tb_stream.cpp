@@ -44,11 +44,12 @@ void StreamDriver::clock(StreamPins& pins, uint64_t now, bool active) {
 // APB4 driver
 // ============================================================================
 
-void ApbDriver::write(uint32_t address, uint32_t data, bool expect_error, int max_wait) {
+void ApbDriver::write(uint32_t address, uint32_t data, bool expect_error, int max_wait, uint32_t strobes) {
   ApbOp op;
   op.write        = true;
   op.address      = address;
   op.data         = data;
+  op.strb         = strobes;
   op.expect_error = expect_error;
   op.max_wait     = max_wait;
   enqueue(op);
@@ -58,6 +59,7 @@ void ApbDriver::read(uint32_t address, std::function<void(uint32_t, bool)> done,
                      bool expect_error) {
   ApbOp op;
   op.address      = address;
+  op.strb         = 0;
   op.expect_error = expect_error;
   op.done         = std::move(done);
   enqueue(op);
@@ -87,6 +89,7 @@ void ApbDriver::clock(ApbPins& pins, uint64_t now, bool active) {
                                  current_.write ? "write" : "read", current_.address,
                                  pins.pslverr, current_.expect_error));
       }
+      if (on_complete) on_complete(current_, pins.prdata, pins.pslverr, wait_ - 1);
       if (current_.done) current_.done(pins.prdata, pins.pslverr);
       phase_        = Phase::IDLE;
       last_progress = now;
@@ -114,8 +117,10 @@ void ApbDriver::clock(ApbPins& pins, uint64_t now, bool active) {
     pins.pwrite = current_.write;
     pins.paddr  = current_.address;
     pins.pwdata = current_.write ? current_.data : 0;
-    pins.pstrb  = current_.write ? current_.strb : 0;
-    pins.pprot  = 0;
+    pins.pstrb  = current_.strb;
+    pins.pprot  = current_.prot;
+    if (random_prot) pins.pprot = random_.below(8);
+    if (random_read_strb && !current_.write) pins.pstrb = random_.below(16);
   }
 }
 

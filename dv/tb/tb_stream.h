@@ -79,6 +79,7 @@ struct ApbOp {
   uint32_t                               address      = 0;
   uint32_t                               data         = 0;
   uint32_t                               strb         = 0xF;
+  uint32_t                               prot         = 0;
   bool                                   expect_error = false;
   int                                    max_wait     = 1000;
   std::function<void(uint32_t, bool)>    done;
@@ -88,7 +89,8 @@ class ApbDriver {
  public:
   explicit ApbDriver(Random& random) : random_(random) {}
 
-  void write(uint32_t address, uint32_t data, bool expect_error = false, int max_wait = 1000);
+  void write(uint32_t address, uint32_t data, bool expect_error = false, int max_wait = 1000,
+             uint32_t strobes = 0xF);
   void read(uint32_t address, std::function<void(uint32_t, bool)> done,
             bool expect_error = false);
   void enqueue(const ApbOp& op, bool urgent = false);
@@ -97,9 +99,19 @@ class ApbDriver {
   bool idle() const { return queue_.empty() && phase_ == Phase::IDLE; }
   size_t pending() const { return queue_.size(); }
 
+  using Complete = std::function<void(const ApbOp&, uint32_t data, bool error, int wait_states)>;
+
   double   gap           = 0.0;
   uint64_t last_progress = 0;
   int      longest_wait  = 0;
+
+  // PPROT, and PSTRB of reads, driven at random in place of the op's own
+  bool     random_prot      = false;
+  bool     random_read_strb = false;
+
+  // Every completed access with the clocks of its access phase that had
+  // PREADY low
+  Complete on_complete;
 
  private:
   enum class Phase { IDLE, SETUP, ACCESS };
