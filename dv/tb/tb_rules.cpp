@@ -1374,6 +1374,11 @@ bool rule_apb_access(TestContext& test) {
   session.stage(static_cast<int>(session.frames.size()) - 1, false);
   drain(harness, "staging");
   Snapshot staged = read_all(harness);
+  write_strobed(harness, reg::FRAME_PUSH, 1, 0);
+  write_strobed(harness, reg::FRAME_PUSH, 1, 0xE);
+  write_strobed(harness, reg::FRAME_PUSH, ~1u, 0xF);
+  drain(harness, "writes that push nothing");
+  expect_snapshot(staged, read_all(harness), "after writes that push nothing");
   write_strobed(harness, reg::FRAME_PUSH, 1, 1, true);
   drain(harness, "refused push");
   staged[reg::ERR_STATUS] = ERR_PUSH;
@@ -1463,25 +1468,35 @@ bool rule_register_bits(TestContext& test) {
   expect_unnamed_zero(harness, "after writes of every bit");
   if (queue_level(harness)) Log::error("register", "a write of unnamed FRAME_PUSH bits pushed a frame");
 
-  // Two frames pushed, then other values staged while they wait
+  // Frame 0 pushed and streamed, frame 1 staged while frame 0 waits and
+  // pushed while it renders, then other values staged
   std::vector<int> indices;
   for (int slot = 0; slot < 2; slot++) {
-    int index = session.add(small_random_frame(random, 64 + 16 * slot, 48, 40, slot));
-    session.prepare_memory(index);
-    session.stage(index);
-    drain(harness, "staging and push");
-    expect_staged(harness, session, format("after push %d", slot).c_str());
-    indices.push_back(index);
+    indices.push_back(session.add(small_random_frame(random, 64 + 16 * slot, 48, 40, slot)));
+    session.prepare_memory(indices.back());
   }
-  expect_unnamed_zero(harness, "with two frames queued");
+  session.stage(indices[0]);
+  drain(harness, "staging and push");
+  expect_staged(harness, session, "after push 0");
+  session.stage(indices[1], false);
+  drain(harness, "staging");
+  session.send(indices[0]);
+  uint32_t status = 1;
+  while ((status >> 1 & 7) != 4 && (status & 1)) status = read_word(harness, reg::STATUS);
+  harness.apb.write(reg::FRAME_PUSH, 1, false, 80);
+  uint32_t phase = read_word(harness, reg::STATUS) >> 1 & 7;
+  printf("  push 1 completed in PHASE %u of frame 0\n", phase);
+  if (phase != 4) Log::error("stimulus", "frame 0 was not rendering at push 1");
+  expect_staged(harness, session, "after push 1");
+  expect_unnamed_zero(harness, "with frames queued");
   for (uint32_t address : mapped_words()) {
     if ((address >= reg::RT_SIZE && address <= reg::CLEAR_DS) || address >= reg::STATE) {
       session.write_register(address, static_cast<uint32_t>(random.next()));
     }
   }
-  expect_staged(harness, session, "restaged with two frames queued");
+  expect_staged(harness, session, "restaged with frames queued");
 
-  for (int index : indices) session.send(index);
+  session.send(indices[1]);
   bool good = session.wait_frames(2, 400000);
   for (int index : indices) good = good && session.check(index);
   expect_staged(harness, session, "after both frames");
@@ -1949,7 +1964,8 @@ bool rule_counter_freeze(TestContext& test) {
   session.prepare_memory(index);
   session.stage(index);
   session.send(index);
-  good = good && harness.run([&]() { return axi.write_beats > start[1] + 40; }, 100000, "write beats of frame 2");
+  good = good && harness.run([&]() { return axi.read_beats > start[0] + 16 && axi.write_beats > start[1] + 40; },
+                             100000, "beats of frame 2");
   uint64_t issued[2] = {beats(axi, false), beats(axi, true)};
   harness.apb.write(reg::CTRL, 2);
   drain(harness, "counter freeze");
