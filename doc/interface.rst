@@ -770,7 +770,10 @@ Accesses follow APB4. PPROT is ignored, and so is PSTRB on reads. A write
 changes only the bytes whose PSTRB bit is set. The actions of COUNTER_CLEAR,
 of the W1C bits of IRQ_STATUS and ERR_STATUS and of bit 0 of FRAME_PUSH take
 place only when PSTRB[0] is set. A write with PSTRB of 0 to a writable
-register completes without PSLVERR and changes nothing.
+register completes without PSLVERR and changes nothing. A write to
+FRAME_PUSH with bit 0 or PSTRB[0] clear is not a push, and it completes
+without PSLVERR in one wait state whatever the queue level and the staged
+descriptor.
 
 No register is mapped at 0x024 to 0x03C, 0x088 to 0x0FC, 0x190 to 0xFFC, or
 0x1800 and above. The accesses that complete with PSLVERR are given in the

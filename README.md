@@ -411,3 +411,7 @@ runs and reports without failing. Both lists are empty at present.
     read, reload or header write, and dropped writeback writes).
 13. The testbench does not detect a resolve write repeated with the same
     value.
+14. The HI capture register of the counters is checked only for its reset
+    value, because no counter passes 2^32 in simulation, and reads are a few
+    clocks apart, so a skew of a few clocks between the frame-done
+    registers, or a phase 0 longer than one clock, would not be seen.
