@@ -253,7 +253,7 @@ describes the flow, the runs and their commits.
 | `hy_control_small` | whole unit, 8 render states (64) | RENDER_STATES=8 (small build) | 40,691 | not run | 1 | - | - | - | - | - | - |
 | `hy_resolve_writeback_walk` | resolve walk, landing queues of 1 (8) | LAND=1 | 27,852 | not run | 0 | - | - | - | - | - | - |
 | `hy_resolve_writeback_buf` | writeback buffer control, beat queue of 2 (8) | BEAT_FIFO=2 | 27,744 | not run | 0 | - | - | - | - | - | - |
-| `hy_resolve_writeback_bank` | one of the 8 (small 4) writeback banks, full size | WIDTH=128 DEPTH=32 | 22,752 | not run | 0 | - | - | - | - | - | - |
+| `hy_resolve_writeback_bank` | one of the 8 (small 4) writeback banks, full size | WIDTH=128 DEPTH=32 | 22,752 | 22,816 | 0 | 3200.4 / 0.0 | 45.6 % | +747.3 / +69.9 | +1216.5 / +29.1 | 0 | 0 |
 | `hy_resolve_writeback_reload` | reload, full size | - | 8,334 | 9,216 | 6 | 1189.3 / 612.9 | 40.4 % | +957.5 / +58.6 | +1314.2 / +12.9 | 0 | 0 |
 | `hy_resolve_writeback_wr` | AXI write port, full size | - | 5,481 | 6,822 | 0 | 770.9 / 0.0 | 42.1 % | +207.4 / +53.8 | +612.8 / +31.9 | 0 | 0 |
 | `hy_resolve_writeback_fill` | clear fill, full size | - | 3,043 | 3,115 | 0 | 396.0 / 0.0 | 41.6 % | +967.3 / +54.9 | +1332.1 / +32.2 | 0 | 0 |
@@ -268,7 +268,7 @@ describes the flow, the runs and their commits.
 | `hy_quad_order_scoreboard` | one of 4 scoreboard tag RAMs, full size | WIDTH=32 DEPTH=128 | 22,094 | not run | 0 | - | - | - | - | - | - |
 | `hy_quad_order_count` | block and late counts, full size | - | 6,592 | 6,902 | 0 | 874.4 / 0.0 | 45.5 % | +709.2 / +94.0 | +1218.2 / +40.1 | 0 | 0 |
 | `hy_quad_order_core_small` | link stage, pickers and tag state, 64 tags (128) | TAG_COUNT=64 (small build) | 28,743 | not run | 13 | - | - | - | - | - | - |
-| `hy_quad_order_reserve_small` | tag reservation, full size | small build | 3,476 | not run | 0 | - | - | - | - | - | - |
+| `hy_quad_order_reserve_small` | tag reservation, full size | small build | 3,558 | 5,086 | 0 | 620.4 / 0.0 | 51.0 % | +253.4 / +56.4 | +648.0 / +29.8 | 0 | 0 |
 | `hy_quad_order_valid_small` | scoreboard valid bits, full size | small build | 6,583 | 6,524 | 0 | 899.5 / 0.0 | 44.7 % | +195.0 / +112.1 | +562.7 / +62.2 | 0 | 0 |
 | `hy_quad_order_scoreboard_small` | one of 4 scoreboard tag RAMs, full size | WIDTH=28 DEPTH=64 (small build) | 9,427 | not run | 0 | - | - | - | - | - | - |
 | `hy_quad_order_count_small` | block and late counts, full size | small build | 2,171 | 2,385 | 0 | 301.8 / 0.0 | 45.4 % | +1042.9 / +93.3 | +1376.6 / +39.7 | 0 | 0 |
@@ -308,9 +308,9 @@ describes the flow, the runs and their commits.
 | `hy_depth_stencil_bounds` | coarse bounds, 1 buffer | BUFFERS=1 | 31,861 | not run | 0 | - | - | - | - | - | - |
 | `hy_depth_stencil_mem` | tile buffer RAMs, full size | WR_N=5 | 34,219 | not run | 64 | - | - | - | - | - | - |
 | `hy_setup_flags` | setup valid pipeline and flags, full size | - | 624 | 735 | 0 | 112.3 / 0.0 | 45.0 % | +563.2 / +49.5 | +783.7 / +28.3 | 0 | 0 |
-| `hy_setup_terms` | vertex differences and gradient terms, full size | - | 8,332 | not run | 0 | - | - | - | - | - | - |
-| `hy_setup_terms_small` | vertex differences and gradient terms, full size | small build | 8,140 | not run | 0 | - | - | - | - | - | - |
-| `hy_setup_mul_22x22` | one 22 x 22 edge multiplier | A_W=22 B_W=22 | 3,538 | not run | 0 | - | - | - | - | - | - |
+| `hy_setup_terms` | vertex differences and gradient terms, full size | - | 8,332 | 9,560 | 0 | 1125.2 / 0.0 | 49.2 % | +490.1 / +69.4 | +1113.6 / +26.0 | 0 | 0 |
+| `hy_setup_terms_small` | vertex differences and gradient terms, full size | small build | 8,140 | 9,370 | 0 | 1110.7 / 0.0 | 48.5 % | +435.2 / +67.8 | +1089.0 / +28.5 | 0 | 0 |
+| `hy_setup_mul_22x22` | one 22 x 22 edge multiplier | A_W=22 B_W=22 | 3,538 | 3,821 | 0 | 460.8 / 0.0 | 45.7 % | +316.6 / +86.0 | +1044.5 / +24.8 | 0 | 0 |
 | `hy_list_manager_control` | list manager control, full size | - | 1,906 | 2,928 | 0 | 299.4 / 0.0 | 31.4 % | +54.7 / +45.3 | +535.5 / +25.5 | 0 | 0 |
 | `hy_binner_stream` | stream input and output buffer, full size | - | 3,302 | 4,064 | 0 | 507.3 / 0.0 | 50.3 % | +740.3 / +45.5 | +854.9 / +25.6 | 0 | 0 |
 | `hy_raster_block_queue` | rasterizer block queue, full size | WIDTH=25 DEPTH=8 | 1,156 | 1,332 | 0 | 170.2 / 0.0 | 43.3 % | +1004.7 / +68.4 | +1372.5 / +31.1 | 0 | 0 |
