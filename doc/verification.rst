@@ -4,16 +4,18 @@ Hylia-TBR Verification
 
 .. sectnum::
 
-Hylia-TBR is verified against one transaction-level C++ reference model
+Hylia-TBR is checked against one transaction-level C++ reference model
 (``dv/ref``), written from the interface specification. The top-level
 Verilator testbench (``dv/tb``) drives the stream, APB, AXI and shader ports
 with models that check their own protocol rules, and compares the final
 image, the stored depth and stencil, the per-tile lists and the registers with
 the model. Some cases also compare the coverage of every shader request, and
 the spill and depth-stencil surfaces after partial renders, with the model.
-The quad ordering unit, the list manager, the binner and the RAM wrappers
-also have testbenches of their own. Every simulation build runs with
-assertions on and from random initial state.
+The quad ordering unit, the list manager, the binner, the blend lane and the
+RAM wrappers also have testbenches of their own. Every simulation build runs
+from random initial state, and every one runs with assertions on except the
+fault builds of ``test-quad-order``, which leave the RTL assertions out so
+that the testbench's own checks must catch the fault.
 
 Test targets
 ============
@@ -31,11 +33,18 @@ Target                  Contents
 ``test-list-manager``   List manager against the model's lists, small caches,
                         header refills beside outstanding writes, write errors,
                         and slang elaboration of a range of cache sizes
+``test-blend``          Blend lane against the model sample by sample, random
+                        quads in both formats with every factor and equation
 ``test-quad-order``     Ordering unit under random return order, discard and
-                        shader depth, against the model's per-pixel order
-``test-top``            ``dv/tests/cases/top.list`` and ``review.list`` in both
+                        shader depth, against the model's per-pixel order, and
+                        two fault builds of the link stage, each of which must
+                        fail
+``test-top``            Bus models against their own masters, then
+                        ``dv/tests/cases/top.list`` and ``review.list`` in both
                         builds
-``measure``             The target figures of the README
+``measure``             ``dv/tests/cases/measure.list`` in both builds, which
+                        gives the target figures of the README and fails on a
+                        missed target
 ``coverage``            Line, branch and cover point coverage, section 3
 ``formal``              SymbiYosys proofs, section 2
 ``mutants``             Planted faults, described in the mutation document
@@ -43,7 +52,35 @@ Target                  Contents
 
 Runs listed in ``dv/tests/cases/known_large.list`` and ``known_small.list``
 are run and reported by ``make test-top`` without failing it. Both lists are
-empty.
+empty. ``make test-quad-order-reduced`` runs the ordering testbench at the
+tag count of the quad ordering core's layout blocks, without the rate check,
+and is not part of CI.
+
+The top-level cases of ``top.list`` fall into the groups given in the
+following table. Each case is a test name and a seed.
+
+=====================  ======================================================
+Group                  Contents
+=====================  ======================================================
+Functional             Empty and one-triangle frames, meshes, degenerate
+                       triangles, borders, depth and stencil, both color
+                       formats, write masks, overdraw, shader depth,
+                       group-level lists, exhaustion and reload, depth-stencil
+                       store, two frames, backpressure, registers, counters
+Random                 ``random``, ``random_edges`` and ``random_large`` on
+                       several seeds each
+Ordering               ``order_*``, the counterexamples of the protocol models
+                       and the ordering corner cases
+Errors and resets      Resets under traffic, AXI, shader and APB errors,
+                       malformed triangles, stray shader responses
+Rules                  ``rule_*``, rules of the interface specification at the
+                       ports: reset values, register bits and APB access,
+                       status and interrupts, counter control, blend and cull
+                       codes, shader fields and request coverage, AXI errors,
+                       partial renders and spill surfaces
+Directed               ``directed_*``, written for planted faults that survived
+                       (mutation document)
+=====================  ======================================================
 
 Formal proofs
 =============
@@ -119,15 +156,26 @@ covers are searched from steps 12 and 16 on. Both keep the runs short.
 Simulation forms
 ----------------
 
-Each proven property is also a concurrent assertion at the end of the unit,
-which every simulation build runs: ``hy_axi_arbiter.sv`` (pools, quotas,
-RREADY, read beats only to a client with reads open), ``hy_quad_order.sv`` (a
-tag goes out only when free, a pick only of a returned quad with no wait bit,
-a retirement only of a live quad, a ready quad waits at most four clocks in
-which the late port is ready) and ``hy_list_manager.sv`` (the bump pointer
-only rises within a pass and stays in the heap, a link names a chunk handed
-out with it, a flush ends with nothing queued or in flight). The request
-bound of the quad ordering proof has no simulation form.
+Each proven property is also a concurrent assertion at the end of one of
+the unit's modules, which every simulation build runs. The modules are
+given in the following table. The request bound of the quad ordering
+proof has no simulation form.
+
+==============================  ===============================================
+Module                          Simulation forms
+==============================  ===============================================
+``hy_axi_arbiter.sv``           Pools, quotas, RREADY, read beats only to a
+                                client with reads open
+``hy_quad_order.sv``            A tag goes out only when free, a retirement
+                                only of a live quad
+``hy_quad_order_core.sv``       A pick only of a returned quad with no wait
+                                bit, a ready quad waits at most four clocks in
+                                which the late port is ready
+``hy_list_manager_control.sv``  The bump pointer only rises within a pass and
+                                stays in the heap, a flush ends with nothing
+                                queued or in flight
+``hy_list_manager.sv``          A link names a chunk handed out with it
+==============================  ===============================================
 
 Coverage
 ========
@@ -148,9 +196,9 @@ in ``return``, which Verilator does not count even when they run.
 The test plan's cover points are cover properties and covergroups in
 ``dv/coverage/hy_cover_points.sv``, bound into the units. The report prints
 each with its count. The depth and stencil state is sampled at the early
-test only. The largest holes in line coverage are the RAM wrappers, the
-rotating pickers of ``hy_quad_order_pick.sv`` and the free lists of
-``hy_quad_order_reserve.sv``.
+test only. Before the layout split, the largest holes in line coverage were
+the RAM wrappers, the rotating pickers of ``hy_quad_order_pick.sv`` and the
+free lists of ``hy_quad_order_reserve.sv``.
 
 Gate-level simulation
 =====================
