@@ -71,9 +71,10 @@ hy_control               APB4 registers, frame queue, render states, phases
 hy_axi_arbiter           AXI4 IDs, quotas, W ordering
 =======================  ===========================================================
 
-Types, field layouts and build parameters are in hy_pkg. RAMs sit behind the
-hy_ram_1rw and hy_ram_1r1w wrappers so that synthesis can map arrays over
-4,096 bits to the ASAP7 macros.
+Types, field layouts and build parameters are in hy_pkg, and the types used
+inside one unit are in a package of that unit (hy_binner_pkg, for example).
+RAMs sit behind the hy_ram_1rw and hy_ram_1r1w wrappers so that synthesis can
+map arrays over 4,096 bits to the ASAP7 macros.
 
 Binning
 =======
@@ -123,19 +124,19 @@ Quad ordering
 
 Every quad reserves a tag before the depth pipeline, from a free list per
 lane, so the depth pipeline never waits on the in-flight table. The first
-quad of a tile claims the tile's buffer at the same point and waits until the
-buffer is free, so the per-block counts only ever belong to one tile. Quads
-surviving the early test register at one in-order stage against a per-pixel
-scoreboard and link behind the youngest in-flight quad of each pixel. Shader
-responses are written into a payload table banked by lane, and a quad is
-ready once it has returned and every predecessor link has been released. A
-picker per lane selects ready quads, the late ones are tested, and every quad
-blends and retires in per-pixel submission order. A beat without a late test
-skips the three stages of the late pipeline, which it may pass because no
-quad in flight there shares a pixel with it. The pickers take quads of a
-tile whose end has registered ahead of younger ones, because the next tile on
-that buffer waits for the last of them. The protocol is described
-with its model checks in the quad ordering document.
+beat of a tile, quad or end token, claims the tile's buffer at the same
+point and waits until the buffer is free, so the per-block counts only ever
+belong to one tile. Quads surviving the early test register at one in-order
+stage against a per-pixel scoreboard and link behind the youngest in-flight
+quad of each pixel. Shader responses are written into a payload table banked
+by lane, and a quad is ready once it has returned and every predecessor link
+has been released. A picker per lane selects ready quads, the late ones are
+tested, and every quad blends and retires in per-pixel submission order. A
+beat without a late test skips the three stages of the late pipeline, which
+it may pass because no quad in flight there shares a pixel with it. The
+pickers take quads of a tile whose end has registered ahead of younger ones,
+because the next tile on that buffer waits for the last of them. The
+protocol is described with its model checks in the quad ordering document.
 
 Tile buffers
 ============
@@ -167,7 +168,15 @@ when a covered pixel is not cleared and is blended, has a channel masked or
 has a sample uncovered. A resolve read of a bank waits while the lane reads
 that bank, and a reload write waits while the lane writes it. A resolve
 read refused for eight clocks in a row holds the lane for one clock. The
-measured cost is given in "Hylia-TBR Synthesis", section 4.5.
+measured cost is given in "Hylia-TBR Synthesis", section 4.6.
+
+The depth-stencil early and late pipelines each read, test and write a
+quad's word in three stages. A quad waits at issue while a quad with the
+same word is in the read stage of either pipeline. A word in the write stage
+of either pipeline, or written in the clock before, is forwarded into the
+read, the newer write first, because a read in the clock of the bank write
+returns the old word. Each pipeline forwards its own words inside and takes
+only the other pipeline's words at its ports.
 
 Resolve and writeback
 =====================
