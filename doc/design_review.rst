@@ -11,9 +11,7 @@ and recomputed its budgets. A second review later worked further cases through
 the plan. Every finding that held is recorded below with its failing case,
 severity, the fix, and the test or run that covers it. Tests are named by
 their name in the top-level testbench (``tb_large`` and ``tb_small``) or by
-the make target that runs them. Where the covering test belongs to work not
-built yet, the row says so and the case stands in the known-issues list of the
-README.
+the make target that runs them.
 
 First review
 ============
@@ -97,11 +95,12 @@ The findings of the first review are listed in the following table.
    * - DR-11
      - Two tile buffers cannot hide a 16x16 tile's drain in the small build.
      - High
-     - Four tile buffers in the small build, claimed at the first quad. With
-       three, the throughput case gave 0.899 quads per clock, because quads
-       waited about 440 clocks in all for a free buffer, which the shader
-       responses of a tile's last quads held about 137 clocks after the
-       tile's end. Four give 0.954 (``make measure``).
+     - Four tile buffers in the small build, claimed by a tile's first
+       beat. With three, the throughput case gave 0.899 quads per clock,
+       because quads waited about 440 clocks in all for a free buffer, which
+       the shader responses of a tile's last quads held about 137 clocks
+       after the tile's end. Four gave 0.954 when the change was made
+       (``make measure``).
      - make measure (tile_gap, throughput)
    * - DR-12
      - Walking every sub-block is too slow for small triangles.
@@ -118,14 +117,14 @@ The findings of the first review are listed in the following table.
      - A two-tile sliver in a 2x2 tile box takes two clocks.
      - Medium
      - A 2x2 candidate window per clock and four list-manager banks.
-     - Not yet measured by a committed test (the binner rate run belongs to the binning work still open)
+     - make test-binner (rate run, 2 tiles side by side and 2 diagonal tiles)
    * - DR-15
      - The write port bounds top-level binning at 0.8 (large) and 0.4 (small)
        triangles per clock.
      - Medium
      - None in the architecture. The binner's own rate is the target and the
        top-level rate is reported beside it.
-     - make measure (binning_rate) reports the top-level rate; the binner's own rate is not yet measured by a committed test
+     - make measure (binning_rate) reports the top-level rate, and make test-binner measures the binner's own rate by triangle shape
 
 Second review
 =============
