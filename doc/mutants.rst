@@ -201,9 +201,9 @@ and run in ``make test`` from ``dv/tests/cases/top.list``.
 Continuous integration
 ======================
 
-``make mutants`` runs every row of the table, ``NPROC`` rows at a time, and
-fails unless every row is killed, proved equivalent or waived. ``make
-mutants-check`` applies every row without running it, to find rows whose
+``make mutants`` runs every row of the table, ``MUTANT_JOBS`` rows at a time
+(``NPROC`` by default), and fails unless every row is killed, proved
+equivalent or waived. ``make mutants-check`` applies every row without running it, to find rows whose
 line has changed.
 
 Results

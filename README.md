@@ -104,7 +104,8 @@ same stages on a clean clone as one parallel make (`make -j -k ci`), in which
 builds, cases, proofs and mutant rows share the job count and the longest
 cases start first. On an 8-core machine with an empty HOME, while a layout
 run held three cores and 15 GB, it passed in 19.5 minutes of wall time (109
-minutes of processor time).
+minutes of processor time). That run was at commit cf0664e, before the
+`rule_*` cases joined `dv/tests/cases/top.list`.
 
 ## Measured results
 
@@ -141,7 +142,7 @@ entries). The top-level binning rate is bounded by the AXI write port (a
 
 The small build renders into four tile buffers. With three, the throughput
 case gave 0.899 quads per clock (6,743 clocks), because quads waited about
-440 clocks in all for a free buffer, which is held about 140 clocks after
+440 clocks in all for a free buffer, which is held about 137 clocks after
 its tile's end by the shader latency of the tile's last quads. With four it
 gave 0.954 (6,354 clocks), and 0.954 to 0.985 on seeds 1 to 10 run by
 hand, before the timing changes of the synthesis round (below). Seed 1 gave
@@ -219,8 +220,9 @@ document.
 | A link names a later list chunk of the pass                         | `hy_list_manager` | smtbmc boolector        | narrow 15               | pass, reached at step 14 |
 | After a flush every entry is appended and every write answered      | `hy_list_manager` | smtbmc yices            | narrow 19               | pass, reached at step 18 |
 
-The coverage figures, measured by `make coverage`, are listed in the
-following table.
+The coverage figures, measured by `make coverage` in the same CI run
+(commit cf0664e, before the `rule_*` cases and the moves of unit top-level
+logic), are listed in the following table.
 
 | Build | Lines   | Branches | Threshold | Cover points hit |
 |-------|---------|----------|-----------|------------------|
@@ -317,10 +319,12 @@ describes the flow, the runs and their commits.
 | `hy_raster_block_queue_small` | rasterizer block queue, full size | WIDTH=23 DEPTH=8 (small build) | 1,071 | 1,212 | 0 | 155.5 / 0.0 | 44.2 % | +1006.0 / +63.3 | +1368.4 / +30.4 | 0 | 0 |
 | `hy_resolve_writeback_merge` | writeback segment merge, full size | - | 223 | 579 | 0 | 47.8 / 0.0 | 62.1 % | +471.4 / +64.2 | +733.9 / +41.0 | 0 | 0 |
 
-The logic of the units' own top levels lies in submodules of its own,
-which are the last nine blocks of the table, so every unit top is
-instances and wiring, with at most five gates (`o_axi_err`, `o_idle`,
-`slot_take`). `hy_tbr_top` holds only wiring.
+The logic of the top levels of the setup, list manager, binner, rasterizer
+and writeback lies in submodules of its own, which are the last nine blocks
+of the table, so each of those unit tops is instances and wiring, with at
+most five gates (`o_axi_err`, `o_idle`, `slot_take`). The control unit, the
+tile scheduler and the AXI arbiter are laid out whole and keep their logic
+in their tops. `hy_tbr_top` holds only wiring.
 
 ### Gate-level checks
 
@@ -384,7 +388,7 @@ runs and reports without failing. Both lists are empty at present.
    responses, the listed map and fifteen-entry chunks are not proven, and
    neither are the second shader lane, tile ends and buffer turns of the
    ordering unit.
-7. The time limits of the proofs (900 s) and of the top-level cases (900 s)
+7. The time limits of the proofs (900 s, and 240 s for the AXI arbiter) and of the top-level cases (900 s)
    are wall-clock limits. On a heavily loaded machine the quad ordering
    proof took 586 s and two coverage cases reached the limit, so a run on a
    shared machine can fail where an idle one passes.
