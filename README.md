@@ -220,14 +220,14 @@ document.
 | A link names a later list chunk of the pass                         | `hy_list_manager` | smtbmc boolector        | narrow 15               | pass, reached at step 14 |
 | After a flush every entry is appended and every write answered      | `hy_list_manager` | smtbmc yices            | narrow 19               | pass, reached at step 18 |
 
-The coverage figures, measured by `make coverage` in the same CI run
-(commit cf0664e, before the `rule_*` cases and the moves of unit top-level
-logic), are listed in the following table.
+The coverage figures, measured by `make coverage` at commit 02f5341 (the
+stages of `.ci/run` as `make -j4 ci` on a clean clone), are listed in the
+following table.
 
 | Build | Lines   | Branches | Threshold | Cover points hit |
 |-------|---------|----------|-----------|------------------|
-| Large | 96.4 %  | 96.4 %   | 90 %      | 359 of 359       |
-| Small | 96.6 %  | 97.0 %   | 90 %      | 358 of 358       |
+| Large | 96.5 %  | 96.5 %   | 90 %      | 359 of 359       |
+| Small | 96.7 %  | 97.1 %   | 90 %      | 358 of 358       |
 
 Of the 30 planted faults of `make mutants`, 26 are killed by their cases, 3
 are proved equivalent (2 by eqy and 1 by a miter proved with SymbiYosys) and
