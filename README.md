@@ -272,7 +272,7 @@ describes the flow, the runs and their commits.
 | `hy_quad_order_core_small` | link stage, pickers and tag state, 64 tags (128) | TAG_COUNT=64 (small build) | 28,743 | not run | 13 | - | - | - | - | - | - |
 | `hy_quad_order_reserve_small` | tag reservation, full size | small build | 3,558 | 5,086 | 0 | 620.4 / 0.0 | 51.0 % | +253.4 / +56.4 | +648.0 / +29.8 | 0 | 0 |
 | `hy_quad_order_valid_small` | scoreboard valid bits, full size | small build | 6,583 | 6,524 | 0 | 899.5 / 0.0 | 44.7 % | +195.0 / +112.1 | +562.7 / +62.2 | 0 | 0 |
-| `hy_quad_order_scoreboard_small` | one of 4 scoreboard tag RAMs, full size | WIDTH=28 DEPTH=64 (small build) | 9,427 | not run | 0 | - | - | - | - | - | - |
+| `hy_quad_order_scoreboard_small` | one of 4 scoreboard tag RAMs, full size | WIDTH=28 DEPTH=64 (small build) | 9,427 | 9,513 | 0 | 1359.9 / 0.0 | 45.2 % | +806.3 / +96.1 | +1192.8 / +30.5 | 0 | 0 |
 | `hy_quad_order_count_small` | block and late counts, full size | small build | 2,171 | 2,385 | 0 | 301.8 / 0.0 | 45.4 % | +1042.9 / +93.3 | +1376.6 / +39.7 | 0 | 0 |
 | `hy_list_manager_append` | append stage, 1 set of 2 ways (16 sets) | SETS=1 WAYS=2 | 25,753 | not run | 0 | - | - | - | - | - | - |
 | `hy_list_manager_map` | listed map, full size | - | 26,656 | not run | 16 | - | - | - | - | - | - |
@@ -284,7 +284,7 @@ describes the flow, the runs and their commits.
 | `hy_list_manager_wr_small` | write port, full size | small build | 16,122 | not run | 0 | - | - | - | - | - | - |
 | `hy_binner_front` | stages 1 to 6 with their multipliers, full size | - | 38,164 | not run | 0 | - | - | - | - | - | - |
 | `hy_binner_window` | sample window test, full size | - | 33,466 | not run | 0 | - | - | - | - | - | - |
-| `hy_binner_desc` | tile descriptor stage, full size | - | 21,660 | not run | 0 | - | - | - | - | - | - |
+| `hy_binner_desc` | tile descriptor stage, full size | - | 21,660 | 23,288 | 0 | 2799.1 / 0.0 | 46.2 % | +196.9 / +56.4 | +978.1 / +25.8 | 0 | 0 |
 | `hy_binner_walk` | tile walk, full size | - | 23,740 | not run | 0 | - | - | - | - | - | - |
 | `hy_binner_emit` | entry emitter, full size | - | 1,188 | 1,934 | 0 | 241.0 / 0.0 | 55.5 % | +657.4 / +55.4 | +816.8 / +27.8 | 0 | 0 |
 | `hy_setup_carry` | work item delay line, full size | - | 25,329 | not run | 0 | - | - | - | - | - | - |
@@ -301,10 +301,10 @@ describes the flow, the runs and their commits.
 | `hy_raster_depth` | one issue lane sample depth unit | - | 11,378 | not run | 0 | - | - | - | - | - | - |
 | `hy_blend_quad` | per-quad stages of a lane, 8 render states (64) | RENDER_STATES=8 | 6,131 | 8,024 | 0 | 868.7 / 0.0 | 52.1 % | +424.6 / +19.2 | +1077.9 / +28.7 | 0 | 0 |
 | `hy_blend_pixel` | one pixel of a lane with its 4 sample blenders | - | 31,026 | not run | 0 | - | - | - | - | - | - |
-| `hy_blend_clear` | clear flags, 1 tile buffer (2) | BUFFERS=1 | 21,915 | not run | 0 | - | - | - | - | - | - |
+| `hy_blend_clear` | clear flags, 1 tile buffer (2) | BUFFERS=1 | 21,915 | 20,347 | 0 | 2222.7 / 0.0 | 43.0 % | +111.7 / +139.4 | +495.1 / +67.2 | 0 | 0 |
 | `hy_blend_mem` | tile buffers, 1 buffer and 1 lane (2 and 2) | BUFFERS=1 LANE_COUNT=1 | 30,198 | not run | 32 | - | - | - | - | - | - |
 | `hy_blend_mem_small` | tile buffers, full size | small build | 28,260 | not run | 32 | - | - | - | - | - | - |
-| `hy_depth_stencil_issue` | issue, 1 lane, 1 buffer, 8 render states (2, 2, 64) | LANE_COUNT=1 BUFFERS=1 RENDER_STATES=8 | 31,057 | not run | 0 | - | - | - | - | - | - |
+| `hy_depth_stencil_issue` | issue, 1 lane, 1 buffer, 8 render states (2, 2, 64) | LANE_COUNT=1 BUFFERS=1 RENDER_STATES=8 | 13,669 | 17,555 | 0 | 2211.4 / 0.0 | 30.7 % | +187.7 / +61.6 | +598.7 / +30.3 | 0 | 0 |
 | `hy_depth_stencil_early` | early test pipeline, 1 lane, 1 buffer, queue of 2 | LANE_COUNT=1 BUFFERS=1 QUEUE_DEPTH=2 | 35,247 | not run | 0 | - | - | - | - | - | - |
 | `hy_depth_stencil_late` | late test pipeline, 1 lane, 1 buffer | LANE_COUNT=1 BUFFERS=1 | 33,942 | not run | 0 | - | - | - | - | - | - |
 | `hy_depth_stencil_bounds` | coarse bounds, 1 buffer | BUFFERS=1 | 31,861 | not run | 0 | - | - | - | - | - | - |
