@@ -51,16 +51,16 @@ module hy_control
     input logic              i_shd_rsp_err,
 
     // Pipeline taps for the counters
-    input logic      [LANES-1:0] i_early_valid,
-    input logic                  i_early_ready,
-    input hy_tquad_t [LANES-1:0] i_early,
-    input logic      [LANES-1:0] i_late_valid,
-    input logic                  i_late_ready,
-    input hy_ready_t [LANES-1:0] i_late,
-    input logic      [LANES-1:0] i_shd_req_valid,
-    input logic      [LANES-1:0] i_shd_req_ready,
-    input logic      [LANES-1:0] i_retire_valid,
-    input logic                  i_tile_done
+    input logic          [LANES-1:0] i_early_valid,
+    input logic                      i_early_ready,
+    input hy_early_tap_t [LANES-1:0] i_early,
+    input logic          [LANES-1:0] i_late_valid,
+    input logic                      i_late_ready,
+    input hy_late_tap_t  [LANES-1:0] i_late,
+    input logic          [LANES-1:0] i_shd_req_valid,
+    input logic          [LANES-1:0] i_shd_req_ready,
+    input logic          [LANES-1:0] i_retire_valid,
+    input logic                      i_tile_done
 );
 
   // ==========================================================================

@@ -23,23 +23,18 @@ module hy_control_counters
     input logic              i_axi_rd_beat,
     input logic              i_axi_wr_beat,
 
-    // Pipeline taps, of which only the coverage, end flag, discard and state
-    // fields are read
-    input logic      [ LANES-1:0] i_early_valid,
-    input logic                   i_early_ready,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input hy_tquad_t [ LANES-1:0] i_early,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input logic      [ LANES-1:0] i_late_valid,
-    input logic                   i_late_ready,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input hy_ready_t [ LANES-1:0] i_late,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input logic      [STATES-1:0] i_may_discard,
-    input logic      [ LANES-1:0] i_shd_req_valid,
-    input logic      [ LANES-1:0] i_shd_req_ready,
-    input logic      [ LANES-1:0] i_retire_valid,
-    input logic                   i_tile_done,
+    // Pipeline taps
+    input logic          [ LANES-1:0] i_early_valid,
+    input logic                       i_early_ready,
+    input hy_early_tap_t [ LANES-1:0] i_early,
+    input logic          [ LANES-1:0] i_late_valid,
+    input logic                       i_late_ready,
+    input hy_late_tap_t  [ LANES-1:0] i_late,
+    input logic          [STATES-1:0] i_may_discard,
+    input logic          [ LANES-1:0] i_shd_req_valid,
+    input logic          [ LANES-1:0] i_shd_req_ready,
+    input logic          [ LANES-1:0] i_retire_valid,
+    input logic                       i_tile_done,
 
     // Control and read port
     input  logic               i_clear,
@@ -88,7 +83,7 @@ module hy_control_counters
     discarded = '0;
     retired   = '0;
     for (int l = 0; l < LANES; l++) begin
-      if (i_early_valid[l] && i_early_ready && !i_early[l].q.kind_end && i_early[l].q.cov == '0) begin
+      if (i_early_valid[l] && i_early_ready && !i_early[l].kind_end && i_early[l].cov == '0) begin
         killed = killed + 1'b1;
       end
       if (i_shd_req_valid[l] && i_shd_req_ready[l]) begin

@@ -518,4 +518,31 @@ package hy_pkg;
     logic wr_beat;
   } hy_axi_events_t;
 
+  // Quad fields the performance counters read, one per lane
+  typedef struct packed {
+    logic    kind_end;
+    hy_cov_t cov;
+  } hy_early_tap_t;
+
+  typedef struct packed {
+    logic [STATE_IDX_W-1:0] state;
+    logic [3:0]             discard;
+  } hy_late_tap_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic hy_early_tap_t early_tap(hy_tquad_t tquad);
+    hy_early_tap_t tap;
+    tap.kind_end = tquad.q.kind_end;
+    tap.cov      = tquad.q.cov;
+    return tap;
+  endfunction
+
+  function automatic hy_late_tap_t late_tap(hy_ready_t ready);
+    hy_late_tap_t tap;
+    tap.state   = ready.state;
+    tap.discard = ready.discard;
+    return tap;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
 endpackage

@@ -110,6 +110,15 @@ module hy_tbr_top
   logic              [      LANES-1:0] retire_valid;
   logic                                tile_done;
 
+  // Control counts from a few fields of each lane
+  hy_early_tap_t     [      LANES-1:0] counter_early;
+  hy_late_tap_t      [      LANES-1:0] counter_late;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_counter_tap
+    assign counter_early[l] = early_tap(early[l]);
+    assign counter_late[l]  = late_tap(rdy[l]);
+  end
+
   hy_control u_control (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -146,10 +155,10 @@ module hy_tbr_top
       .i_shd_rsp_err    (shd_rsp_err),
       .i_early_valid    (early_valid),
       .i_early_ready    (early_ready),
-      .i_early          (early),
+      .i_early          (counter_early),
       .i_late_valid     (rdy_valid),
       .i_late_ready     (rdy_ready),
-      .i_late           (rdy),
+      .i_late           (counter_late),
       .i_shd_req_valid  (o_shd_req_valid),
       .i_shd_req_ready  (i_shd_req_ready),
       .i_retire_valid   (retire_valid),
