@@ -267,7 +267,7 @@ describes the flow, the runs and their commits.
 | `hy_quad_order_core` | link stage, pickers and tag state, 32 tags (256) | TAG_COUNT=32 | 30,450 | not run | 36 | - | - | - | - | - | - |
 | `hy_quad_order_reserve` | tag reservation, full size | - | 7,357 | not run | 0 | - | - | - | - | - | - |
 | `hy_quad_order_valid` | scoreboard valid bits, full size | - | 21,027 | not run | 0 | - | - | - | - | - | - |
-| `hy_quad_order_scoreboard` | one of 4 scoreboard tag RAMs, full size | WIDTH=32 DEPTH=128 | 22,094 | not run | 0 | - | - | - | - | - | - |
+| `hy_quad_order_scoreboard` | one of 4 scoreboard tag RAMs, full size | WIDTH=32 DEPTH=128 | 22,094 | 21,842 | 0 | 3116.2 / 0.0 | 45.5 % | +536.4 / +80.0 | +1115.2 / +36.2 | 0 | 0 |
 | `hy_quad_order_count` | block and late counts, full size | - | 6,592 | 6,902 | 0 | 874.4 / 0.0 | 45.5 % | +709.2 / +94.0 | +1218.2 / +40.1 | 0 | 0 |
 | `hy_quad_order_core_small` | link stage, pickers and tag state, 64 tags (128) | TAG_COUNT=64 (small build) | 28,743 | not run | 13 | - | - | - | - | - | - |
 | `hy_quad_order_reserve_small` | tag reservation, full size | small build | 3,558 | 5,086 | 0 | 620.4 / 0.0 | 51.0 % | +253.4 / +56.4 | +648.0 / +29.8 | 0 | 0 |
@@ -280,7 +280,7 @@ describes the flow, the runs and their commits.
 | `hy_list_manager_tags` | tag cache with its lookup key, full size | - | 26,860 | not run | 0 | - | - | - | - | - | - |
 | `hy_list_manager_wr` | write port, full size | - | 22,206 | not run | 0 | - | - | - | - | - | - |
 | `hy_list_manager_append_small` | append stage, 1 set of 2 ways (16 sets) | SETS=1 WAYS=2 (small build) | 16,932 | not run | 0 | - | - | - | - | - | - |
-| `hy_list_manager_queue_small` | entry queue, full size | small build | 12,910 | not run | 0 | - | - | - | - | - | - |
+| `hy_list_manager_queue_small` | entry queue, full size | small build | 12,910 | 13,770 | 0 | 1858.3 / 0.0 | 36.0 % | +323.3 / +69.6 | +669.9 / +37.4 | 0 | 0 |
 | `hy_list_manager_wr_small` | write port, full size | small build | 16,122 | not run | 0 | - | - | - | - | - | - |
 | `hy_binner_front` | stages 1 to 6 with their multipliers, full size | - | 38,164 | not run | 0 | - | - | - | - | - | - |
 | `hy_binner_window` | sample window test, full size | - | 33,466 | not run | 0 | - | - | - | - | - | - |
@@ -298,7 +298,7 @@ describes the flow, the runs and their commits.
 | `hy_raster_eval` | evaluator, 2 quad lanes | QUADS=2 | 27,150 | not run | 0 | - | - | - | - | - | - |
 | `hy_raster_lane` | one quad lane of the evaluator | - | 9,701 | 11,927 | 0 | 1336.5 / 0.0 | 38.7 % | +485.2 / +77.3 | +1100.7 / +30.3 | 0 | 0 |
 | `hy_raster_issue` | issue stage, 1 sample depth lane | DEPTHS=1 | 36,467 | not run | 0 | - | - | - | - | - | - |
-| `hy_raster_depth` | one issue lane sample depth unit | - | 11,378 | not run | 0 | - | - | - | - | - | - |
+| `hy_raster_depth` | one issue lane sample depth unit | - | 11,378 | 12,607 | 0 | 1452.8 / 0.0 | 46.7 % | +225.9 / +93.4 | +939.2 / +29.1 | 0 | 0 |
 | `hy_blend_quad` | per-quad stages of a lane, 8 render states (64) | RENDER_STATES=8 | 6,131 | 8,024 | 0 | 868.7 / 0.0 | 52.1 % | +424.6 / +19.2 | +1077.9 / +28.7 | 0 | 0 |
 | `hy_blend_pixel` | one pixel of a lane with its 4 sample blenders | - | 31,026 | not run | 0 | - | - | - | - | - | - |
 | `hy_blend_clear` | clear flags, 1 tile buffer (2) | BUFFERS=1 | 21,915 | 20,347 | 0 | 2222.7 / 0.0 | 43.0 % | +111.7 / +139.4 | +495.1 / +67.2 | 0 | 0 |
