@@ -278,7 +278,7 @@ describes the flow, the runs and their commits.
 | `hy_list_manager_map` | listed map, full size | - | 26,656 | not run | 16 | - | - | - | - | - | - |
 | `hy_list_manager_queue` | entry queue, full size | - | 13,328 | not run | 0 | - | - | - | - | - | - |
 | `hy_list_manager_tags` | tag cache with its lookup key, full size | - | 26,860 | not run | 0 | - | - | - | - | - | - |
-| `hy_list_manager_wr` | write port, full size | - | 22,206 | not run | 0 | - | - | - | - | - | - |
+| `hy_list_manager_wr` | write port, full size | - | 22,206 | 23,510 | 0 | 3211.3 / 0.0 | 46.9 % | +698.6 / +52.3 | +870.8 / +32.2 | 0 | 0 |
 | `hy_list_manager_append_small` | append stage, 1 set of 2 ways (16 sets) | SETS=1 WAYS=2 (small build) | 16,932 | not run | 0 | - | - | - | - | - | - |
 | `hy_list_manager_queue_small` | entry queue, full size | small build | 12,910 | 13,770 | 0 | 1858.3 / 0.0 | 36.0 % | +323.3 / +69.6 | +669.9 / +37.4 | 0 | 0 |
 | `hy_list_manager_wr_small` | write port, full size | small build | 16,122 | not run | 0 | - | - | - | - | - | - |
