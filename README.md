@@ -265,7 +265,7 @@ describes the flow, the runs and their commits.
 | `hy_resolve_writeback_wr_small` | AXI write port, full size | small build | 4,401 | 5,236 | 0 | 627.9 / 0.0 | 49.1 % | +346.3 / +47.9 | +672.6 / +30.8 | 0 | 0 |
 | `hy_resolve_writeback_fill_small` | clear fill, full size | small build | 3,228 | 3,240 | 0 | 408.2 / 0.0 | 40.5 % | +1049.7 / +59.1 | +1371.9 / +31.0 | 0 | 0 |
 | `hy_quad_order_core` | link stage, pickers and tag state, 32 tags (256) | TAG_COUNT=32 | 30,450 | not run | 36 | - | - | - | - | - | - |
-| `hy_quad_order_reserve` | tag reservation, full size | - | 7,357 | not run | 0 | - | - | - | - | - | - |
+| `hy_quad_order_reserve` | tag reservation, full size | - | 7,435 | 10,101 | 0 | 1240.7 / 0.0 | 34.7 % | +333.7 / +63.2 | +672.8 / +24.9 | 0 | 0 |
 | `hy_quad_order_valid` | scoreboard valid bits, full size | - | 21,027 | not run | 0 | - | - | - | - | - | - |
 | `hy_quad_order_scoreboard` | one of 4 scoreboard tag RAMs, full size | WIDTH=32 DEPTH=128 | 22,094 | 21,842 | 0 | 3116.2 / 0.0 | 45.5 % | +536.4 / +80.0 | +1115.2 / +36.2 | 0 | 0 |
 | `hy_quad_order_count` | block and late counts, full size | - | 6,592 | 6,902 | 0 | 874.4 / 0.0 | 45.5 % | +709.2 / +94.0 | +1218.2 / +40.1 | 0 | 0 |
@@ -276,7 +276,7 @@ describes the flow, the runs and their commits.
 | `hy_quad_order_count_small` | block and late counts, full size | small build | 2,171 | 2,385 | 0 | 301.8 / 0.0 | 45.4 % | +1042.9 / +93.3 | +1376.6 / +39.7 | 0 | 0 |
 | `hy_list_manager_append` | append stage, 1 set of 2 ways (16 sets) | SETS=1 WAYS=2 | 25,753 | not run | 0 | - | - | - | - | - | - |
 | `hy_list_manager_map` | listed map, full size | - | 26,656 | not run | 16 | - | - | - | - | - | - |
-| `hy_list_manager_queue` | entry queue, full size | - | 13,328 | not run | 0 | - | - | - | - | - | - |
+| `hy_list_manager_queue` | entry queue, full size | - | 13,328 | 14,364 | 0 | 1920.8 / 0.0 | 36.3 % | +329.4 / +62.8 | +686.2 / +37.2 | 0 | 0 |
 | `hy_list_manager_tags` | tag cache with its lookup key, full size | - | 26,860 | not run | 0 | - | - | - | - | - | - |
 | `hy_list_manager_wr` | write port, full size | - | 22,206 | 23,510 | 0 | 3211.3 / 0.0 | 46.9 % | +698.6 / +52.3 | +870.8 / +32.2 | 0 | 0 |
 | `hy_list_manager_append_small` | append stage, 1 set of 2 ways (16 sets) | SETS=1 WAYS=2 (small build) | 16,932 | not run | 0 | - | - | - | - | - | - |
@@ -365,7 +365,7 @@ runs and reports without failing. Both lists are empty at present.
    so 32 outstanding row bursts carry at most 128 beats per 200 clocks, below
    what a tile needs.
 4. Timing with wires is known only for the blocks laid out so far (see
-   Layout), 14 of the 71. The full design is timed only before
+   Layout), 37 of the 71. The full design is timed only before
    placement, where the large build met 425 MHz by 14.9 ps in its last
    join. That path was shortened after it, and the quad ordering core
    alone now has +150.6 ps, but the joined design was not synthesized
