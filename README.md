@@ -102,10 +102,9 @@ The same stages run one after another with
 File lists are `rtl/hy_large.f` and `rtl/hy_small.f`. `.ci/run` runs the
 same stages on a clean clone as one parallel make (`make -j -k ci`), in which
 builds, cases, proofs and mutant rows share the job count and the longest
-cases start first. On an 8-core machine with an empty HOME, while a layout
-run held three cores and 15 GB, it passed in 19.5 minutes of wall time (109
-minutes of processor time). That run was at commit cf0664e, before the
-`rule_*` cases joined `dv/tests/cases/top.list`.
+cases start first. At commit 8152a0d, on an 8-core machine with an empty
+HOME, while two layout runs held two cores each for part of the time, it
+passed in 24.5 minutes of wall time.
 
 ## Measured results
 
@@ -220,9 +219,8 @@ document.
 | A link names a later list chunk of the pass                         | `hy_list_manager` | smtbmc boolector        | narrow 15               | pass, reached at step 14 |
 | After a flush every entry is appended and every write answered      | `hy_list_manager` | smtbmc yices            | narrow 19               | pass, reached at step 18 |
 
-The coverage figures, measured by `make coverage` at commit 02f5341 (the
-stages of `.ci/run` as `make -j4 ci` on a clean clone), are listed in the
-following table.
+The coverage figures, measured by `make coverage` in the same CI run, are
+listed in the following table.
 
 | Build | Lines   | Branches | Threshold | Cover points hit |
 |-------|---------|----------|-----------|------------------|
