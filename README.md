@@ -102,7 +102,7 @@ The same stages run one after another with
 File lists are `rtl/hy_large.f` and `rtl/hy_small.f`. `.ci/run` runs the
 same stages on a clean clone as one parallel make (`make -j -k ci`), in which
 builds, cases, proofs and mutant rows share the job count and the longest
-cases start first. At commit 8152a0d, on an 8-core machine with an empty
+cases start first. At commit 683455e, on an 8-core machine with an empty
 HOME, while two layout runs held two cores each for part of the time, it
 passed in 24.5 minutes of wall time.
 
