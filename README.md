@@ -277,9 +277,9 @@ describes the flow, the runs and their commits.
 | `hy_list_manager_queue` | entry queue, full size | - | 13,328 | 14,364 | 0 | 1920.8 / 0.0 | 36.3 % | +329.4 / +62.8 | +686.2 / +37.2 | 0 | 0 |
 | `hy_list_manager_tags` | tag cache with its lookup key, full size | - | 26,860 | not run | 0 | - | - | - | - | - | - |
 | `hy_list_manager_wr` | write port, full size | - | 22,206 | 23,510 | 0 | 3211.3 / 0.0 | 46.9 % | +698.6 / +52.3 | +870.8 / +32.2 | 0 | 0 |
-| `hy_list_manager_append_small` | append stage, 1 set of 2 ways (16 sets) | SETS=1 WAYS=2 (small build) | 16,932 | not run | 0 | - | - | - | - | - | - |
+| `hy_list_manager_append_small` | append stage, 1 set of 2 ways (16 sets) | SETS=1 WAYS=2 (small build) | 16,932 | 17,394 | 0 | 2294.5 / 0.0 | 45.7 % | +149.4 / +58.4 | +576.1 / +39.6 | 0 | 0 |
 | `hy_list_manager_queue_small` | entry queue, full size | small build | 12,910 | 13,770 | 0 | 1858.3 / 0.0 | 36.0 % | +323.3 / +69.6 | +669.9 / +37.4 | 0 | 0 |
-| `hy_list_manager_wr_small` | write port, full size | small build | 16,122 | not run | 0 | - | - | - | - | - | - |
+| `hy_list_manager_wr_small` | write port, full size | small build | 16,122 | 16,931 | 0 | 2312.2 / 0.0 | 47.5 % | +612.7 / +56.2 | +897.6 / +30.3 | 0 | 0 |
 | `hy_binner_front` | stages 1 to 6 with their multipliers, full size | - | 38,164 | not run | 0 | - | - | - | - | - | - |
 | `hy_binner_window` | sample window test, full size | - | 33,466 | not run | 0 | - | - | - | - | - | - |
 | `hy_binner_desc` | tile descriptor stage, full size | - | 21,660 | 23,288 | 0 | 2799.1 / 0.0 | 46.2 % | +196.9 / +56.4 | +978.1 / +25.8 | 0 | 0 |
@@ -291,7 +291,7 @@ describes the flow, the runs and their commits.
 | `hy_setup_mul_48x26` | one 48 x 26 multiplier | A_W=48 B_W=26 | 9,245 | 9,676 | 0 | 1167.1 / 0.0 | 45.2 % | +216.2 / +93.1 | +975.2 / +29.3 | 0 | 0 |
 | `hy_setup_mul_25x22` | one 25 x 22 multiplier | A_W=25 B_W=22 | 4,244 | 4,538 | 0 | 544.1 / 0.0 | 44.7 % | +411.0 / +91.1 | +1085.9 / +27.4 | 0 | 0 |
 | `hy_raster_walk` | block walk, full size | - | 24,570 | not run | 0 | - | - | - | - | - | - |
-| `hy_raster_slots` | triangle slots, 4 slots | SLOTS=4 | 19,154 | not run | 0 | - | - | - | - | - | - |
+| `hy_raster_slots` | triangle slots, 4 slots | SLOTS=4 | 19,154 | 21,107 | 0 | 2535.9 / 0.0 | 47.9 % | +280.7 / +62.3 | +569.5 / +38.7 | 0 | 0 |
 | `hy_raster_soff` | sample offsets, full size | - | 20,627 | not run | 0 | - | - | - | - | - | - |
 | `hy_raster_eval` | evaluator, 2 quad lanes | QUADS=2 | 27,150 | not run | 0 | - | - | - | - | - | - |
 | `hy_raster_lane` | one quad lane of the evaluator | - | 9,701 | 11,927 | 0 | 1336.5 / 0.0 | 38.7 % | +485.2 / +77.3 | +1100.7 / +30.3 | 0 | 0 |
@@ -363,7 +363,7 @@ runs and reports without failing. Both lists are empty at present.
    so 32 outstanding row bursts carry at most 128 beats per 200 clocks, below
    what a tile needs.
 4. Timing with wires is known only for the blocks laid out so far (see
-   Layout), 37 of the 71. The full design is timed only before
+   Layout), 40 of the 71. The full design is timed only before
    placement, where the large build met 425 MHz by 14.9 ps in its last
    join. That path was shortened after it, and the quad ordering core
    alone now has +150.6 ps, but the joined design was not synthesized
