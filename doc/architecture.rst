@@ -176,7 +176,11 @@ same word is in the read stage of either pipeline. A word in the write stage
 of either pipeline, or written in the clock before, is forwarded into the
 read, the newer write first, because a read in the clock of the bank write
 returns the old word. Each pipeline forwards its own words inside and takes
-only the other pipeline's words at its ports.
+only the other pipeline's words at its ports. ``hy_depth_stencil_mem``
+selects the word of every lane. At issue it registers the lane's RAM and
+clear flag, and in the read stage it passes that RAM's output, or the clear
+word while the flag is set, so a pipeline receives one word per lane. The
+side read of the writeback takes its word in the same way.
 
 Resolve and writeback
 =====================

@@ -145,11 +145,24 @@ module hy_depth_stencil
   // Tile buffers
   // ==========================================================================
 
-  hy_ds_bank_data_t            rd_data;
-  hy_ds_flags_t                flags;
-  logic             [WR_N-1:0] wr_valid;
-  hy_tm_addr_t      [WR_N-1:0] wr_addr;
-  hy_tm_data_t      [WR_N-1:0] wr_data;
+  logic        [PIPELINES-1:0]            lane_issue;
+  hy_tm_addr_t [PIPELINES-1:0][LANES-1:0] lane_addr;
+  hy_tm_data_t [PIPELINES-1:0][LANES-1:0] lane_word;
+  logic        [     WR_N-1:0]            wr_valid;
+  hy_tm_addr_t [     WR_N-1:0]            wr_addr;
+  hy_tm_data_t [     WR_N-1:0]            wr_data;
+
+  assign lane_issue[PIPE_EARLY] = early_issue;
+  assign lane_issue[PIPE_LATE]  = late_issue;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane_addr
+    assign lane_addr[PIPE_EARLY][l] = make_addr(
+        early_head[l].q.info.buf_id, early_head[l].q.qx, early_head[l].q.qy
+    );
+    assign lane_addr[PIPE_LATE][l] = make_addr(
+        late_head[l].buf_id, late_head[l].qx, late_head[l].qy
+    );
+  end
 
   assign wr_valid = {side_wr, late_wr_valid, early_wr_valid};
   assign wr_addr  = {i_ds_wr_addr, late_wr_addr, early_wr_addr};
@@ -164,13 +177,14 @@ module hy_depth_stencil
       .i_clear_word (clear_word),
       .i_rd_en      (rd_en),
       .i_rd_row     (rd_row),
-      .o_rd_data    (rd_data),
+      .i_lane_issue (lane_issue),
+      .i_lane_addr  (lane_addr),
+      .o_lane_word  (lane_word),
       .i_wr_valid   (wr_valid),
       .i_wr_addr    (wr_addr),
       .i_wr_data    (wr_data),
       .i_clear_valid(i_tile_start_valid),
       .i_clear_buf  (i_tile_start.buf_id),
-      .o_flags      (flags),
       .i_side_rd    (i_ds_rd_valid),
       .i_side_addr  (i_ds_rd_addr),
       .o_side_valid (o_ds_rd_data_valid),
@@ -201,9 +215,7 @@ module hy_depth_stencil
   hy_depth_stencil_early u_early (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_clear_word     (clear_word),
-      .i_flags          (flags),
-      .i_rd_data        (rd_data),
+      .i_rd_word        (lane_word[PIPE_EARLY]),
       .i_issue          (early_issue),
       .i_lane_valid     (early_head_lane),
       .i_quad           (early_head),
@@ -233,9 +245,7 @@ module hy_depth_stencil
   hy_depth_stencil_late u_late (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .i_clear_word      (clear_word),
-      .i_flags           (flags),
-      .i_rd_data         (rd_data),
+      .i_rd_word         (lane_word[PIPE_LATE]),
       .i_issue           (late_issue),
       .i_lane_valid      (late_head_lane),
       .i_quad            (late_head),
@@ -285,6 +295,33 @@ module hy_depth_stencil
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // A lane under test holds its bank's read port at its row in the issue clock
+  logic [PIPELINES-1:0][LANES-1:0] lane_test;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      lane_test[PIPE_EARLY][l] = early_issue && early_head_lane[l] && !early_head[l].q.kind_end
+          && !early_head[l].late;
+      lane_test[PIPE_LATE][l] = late_issue && late_head_lane[l] && late_head[l].late;
+    end
+  end
+
+  for (genvar p = 0; p < PIPELINES; p++) begin : g_pipe_check
+    for (genvar l = 0; l < LANES; l++) begin : g_lane_check
+      property p_lane_read;
+        @(posedge i_clk) disable iff (!i_rst_n) lane_test[p][l] |->
+          rd_en[lane_addr[p][l].buf_id][addr_bank(
+            lane_addr[p][l]
+        )] && (rd_row[lane_addr[p][l].buf_id][addr_bank(
+            lane_addr[p][l]
+        )] == addr_row(
+            lane_addr[p][l]
+        ));
+      endproperty
+      assert property (p_lane_read);
+    end
+  end
+
   // Early output in input order
   logic [TAG_W:0] early_expect[$];
 

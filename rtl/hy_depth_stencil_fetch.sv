@@ -1,37 +1,29 @@
 // ============================================================================
-// hy_depth_stencil_fetch.sv : tile buffer word select with forwarding
+// hy_depth_stencil_fetch.sv : tile buffer word with forwarding
 // ============================================================================
 
 // Sources are in priority order, lowest index first. A stage holds at most
 // one access per bank, so only the order between stages matters.
 module hy_depth_stencil_fetch
   import hy_pkg::*;
-  import hy_depth_stencil_pkg::*;
 #(
-    parameter int FWD_N   = 4,
-    parameter int BUFFERS = TILE_BUFS
+    parameter int FWD_N = 4
 ) (
     // Clock and reset are used by the assertions only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  hy_tm_addr_t                          i_addr,
-    input  logic                                 i_flag,
-    input  logic        [       31:0]            i_clear_word,
-    input  hy_tm_data_t [BUFFERS-1:0][BANKS-1:0] i_rd_data,
-    input  logic        [  FWD_N-1:0]            i_fwd_valid,
-    input  hy_tm_addr_t [  FWD_N-1:0]            i_fwd_addr,
-    input  hy_tm_data_t [  FWD_N-1:0]            i_fwd_data,
-    output hy_tm_data_t                          o_word
+    input  hy_tm_addr_t             i_addr,
+    input  hy_tm_data_t             i_word,
+    input  logic        [FWD_N-1:0] i_fwd_valid,
+    input  hy_tm_addr_t [FWD_N-1:0] i_fwd_addr,
+    input  hy_tm_data_t [FWD_N-1:0] i_fwd_data,
+    output hy_tm_data_t             o_word
 );
 
   always_comb begin
-    if (i_flag) begin
-      o_word = {QUAD_SAMPLES{i_clear_word}};
-    end else begin
-      o_word = i_rd_data[i_addr.buf_id][addr_bank(i_addr)];
-    end
+    o_word = i_word;
     for (int i = FWD_N - 1; i >= 0; i--) begin
       if (i_fwd_valid[i] && (i_fwd_addr[i] == i_addr)) begin
         o_word = i_fwd_data[i];
@@ -61,21 +53,10 @@ module hy_depth_stencil_fetch
     assert property (p_first_source_wins);
   end
 
-  property p_clear_word_without_hit;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      (hit == '0 && i_flag) |-> (o_word == {QUAD_SAMPLES{i_clear_word}});
+  property p_read_word_without_hit;
+    @(posedge i_clk) disable iff (!i_rst_n) (hit == '0) |-> (o_word == i_word);
   endproperty
-  assert property (p_clear_word_without_hit);
-
-  // An idle lane can hold a buffer number past the last buffer
-  property p_ram_word_without_hit;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      (hit == '0 && !i_flag && (int'(i_addr.buf_id) < BUFFERS)) |->
-        (o_word == i_rd_data[i_addr.buf_id][addr_bank(
-        i_addr
-    )]);
-  endproperty
-  assert property (p_ram_word_without_hit);
+  assert property (p_read_word_without_hit);
 `endif
 
 endmodule

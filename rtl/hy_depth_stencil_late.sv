@@ -13,14 +13,11 @@ module hy_depth_stencil_late
   import hy_depth_stencil_pkg::*;
 #(
     parameter int LANE_COUNT  = LANES,
-    parameter int BUFFERS     = TILE_BUFS,
     parameter int QUEUE_DEPTH = OUT_DEPTH
 ) (
-    input logic                                          i_clk,
-    input logic                                          i_rst_n,
-    input logic        [       31:0]                     i_clear_word,
-    input logic        [BUFFERS-1:0][QUADS_PER_TILE-1:0] i_flags,
-    input hy_tm_data_t [BUFFERS-1:0][         BANKS-1:0] i_rd_data,
+    input logic                         i_clk,
+    input logic                         i_rst_n,
+    input hy_tm_data_t [LANE_COUNT-1:0] i_rd_word,
 
     // Issue
     input  logic                        i_issue,
@@ -112,7 +109,6 @@ module hy_depth_stencil_late
 
   logic                   r_valid_r;
   lane_t [LANE_COUNT-1:0] r_lane_r;
-  logic  [LANE_COUNT-1:0] r_flag_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -129,7 +125,6 @@ module hy_depth_stencil_late
         r_lane_r[l].tested <= i_lane_valid[l] && i_quad[l].late;
         r_lane_r[l].rq     <= i_quad[l];
         r_lane_r[l].ctl    <= i_ctl[l];
-        r_flag_r[l]        <= i_flags[i_quad[l].buf_id][quad_index(i_quad[l].qx, i_quad[l].qy)];
       end
     end
   end
@@ -155,19 +150,16 @@ module hy_depth_stencil_late
 
   for (genvar l = 0; l < LANE_COUNT; l++) begin : g_fetch
     hy_depth_stencil_fetch #(
-        .FWD_N  (FWD_N),
-        .BUFFERS(BUFFERS)
+        .FWD_N(FWD_N)
     ) u_fetch (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_addr      (lane_addr(r_lane_r[l].rq)),
-        .i_flag      (r_flag_r[l]),
-        .i_clear_word(i_clear_word),
-        .i_rd_data   (i_rd_data),
-        .i_fwd_valid (fwd_valid),
-        .i_fwd_addr  (fwd_addr),
-        .i_fwd_data  (fwd_data),
-        .o_word      (r_word[l])
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_addr     (lane_addr(r_lane_r[l].rq)),
+        .i_word     (i_rd_word[l]),
+        .i_fwd_valid(fwd_valid),
+        .i_fwd_addr (fwd_addr),
+        .i_fwd_data (fwd_data),
+        .o_word     (r_word[l])
     );
   end
 

@@ -1,23 +1,28 @@
 // ============================================================================
-// hy_depth_stencil_mem.sv : depth-stencil tile buffers and clear flags
+// hy_depth_stencil_mem.sv : depth-stencil tile buffers, clear flags and reads
 // ============================================================================
 
 module hy_depth_stencil_mem
   import hy_pkg::*;
   import hy_depth_stencil_pkg::*;
 #(
-    parameter int WR_N    = 3,
-    parameter bit SHARED  = 1'b0,
-    parameter int BUFFERS = TILE_BUFS
+    parameter int WR_N       = 3,
+    parameter bit SHARED     = 1'b0,
+    parameter int BUFFERS    = TILE_BUFS,
+    parameter int LANE_COUNT = LANES
 ) (
     input logic        i_clk,
     input logic        i_rst_n,
     input logic [31:0] i_clear_word,
 
     // Bank reads
-    input  logic        [BUFFERS-1:0][BANKS-1:0]            i_rd_en,
-    input  logic        [BUFFERS-1:0][BANKS-1:0][ROW_W-1:0] i_rd_row,
-    output hy_tm_data_t [BUFFERS-1:0][BANKS-1:0]            o_rd_data,
+    input logic [BUFFERS-1:0][BANKS-1:0]            i_rd_en,
+    input logic [BUFFERS-1:0][BANKS-1:0][ROW_W-1:0] i_rd_row,
+
+    // Words of the pipeline lanes
+    input  logic        [PIPELINES-1:0]                 i_lane_issue,
+    input  hy_tm_addr_t [PIPELINES-1:0][LANE_COUNT-1:0] i_lane_addr,
+    output hy_tm_data_t [PIPELINES-1:0][LANE_COUNT-1:0] o_lane_word,
 
     // Quad writes
     input logic        [WR_N-1:0] i_wr_valid,
@@ -25,9 +30,8 @@ module hy_depth_stencil_mem
     input hy_tm_data_t [WR_N-1:0] i_wr_data,
 
     // Fast clear
-    input  logic                                   i_clear_valid,
-    input  logic [  BUF_W-1:0]                     i_clear_buf,
-    output logic [BUFFERS-1:0][QUADS_PER_TILE-1:0] o_flags,
+    input logic             i_clear_valid,
+    input logic [BUF_W-1:0] i_clear_buf,
 
     // Side read return
     input  logic        i_side_rd,
@@ -77,14 +81,6 @@ module hy_depth_stencil_mem
           rd_en[ram_of(k, b)]   = 1'b1;
           rd_addr[ram_of(k, b)] = rd_addr[ram_of(k, b)] | word_of(BUF_W'(k), i_rd_row[k][b]);
         end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int k = 0; k < BUFFERS; k++) begin
-      for (int b = 0; b < BANKS; b++) begin
-        o_rd_data[k][b] = rd_data[ram_of(k, b)];
       end
     end
   end
@@ -164,15 +160,61 @@ module hy_depth_stencil_mem
     end
   end
 
-  assign o_flags = flags_r;
+  // ==========================================================================
+  // Word select
+  // ==========================================================================
+
+  // Each reader registers its RAM and clear flag with the read and selects
+  // its word from the RAM outputs in the next clock. A lane that reads
+  // nothing gets an arbitrary word, which its pipeline does not use.
+  localparam int READERS = PIPELINES * LANE_COUNT + 1;
+  localparam int SIDE = READERS - 1;
+
+  logic        [READERS-1:0]            read_load;
+  hy_tm_addr_t [READERS-1:0]            read_addr;
+  logic        [READERS-1:0][RAM_W-1:0] read_ram_r;
+  logic        [READERS-1:0]            read_flag_r;
+  hy_tm_data_t [READERS-1:0]            read_word;
+
+  always_comb begin
+    for (int p = 0; p < PIPELINES; p++) begin
+      for (int l = 0; l < LANE_COUNT; l++) begin
+        read_load[p*LANE_COUNT+l] = i_lane_issue[p];
+        read_addr[p*LANE_COUNT+l] = i_lane_addr[p][l];
+      end
+    end
+    read_load[SIDE] = i_side_rd;
+    read_addr[SIDE] = i_side_addr;
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < READERS; i++) begin
+      if (read_load[i]) begin
+        read_ram_r[i]  <= ram_of(int'(read_addr[i].buf_id), int'(addr_bank(read_addr[i])));
+        read_flag_r[i] <= flags_r[read_addr[i].buf_id][read_addr[i].quad];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < READERS; i++) begin
+      read_word[i] = read_flag_r[i] ? {QUAD_SAMPLES{i_clear_word}} : rd_data[read_ram_r[i]];
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < PIPELINES; p++) begin
+      for (int l = 0; l < LANE_COUNT; l++) begin
+        o_lane_word[p][l] = read_word[p*LANE_COUNT+l];
+      end
+    end
+  end
 
   // ==========================================================================
   // Side read return
   // ==========================================================================
 
   logic        side_valid_r;
-  hy_tm_addr_t side_addr_r;
-  logic        side_flag_r;
   logic        out_valid_r;
   hy_tm_data_t out_data_r;
 
@@ -187,13 +229,8 @@ module hy_depth_stencil_mem
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_side_rd) begin
-      side_addr_r <= i_side_addr;
-      side_flag_r <= flags_r[i_side_addr.buf_id][i_side_addr.quad];
-    end
     if (side_valid_r) begin
-      out_data_r <= side_flag_r ? {QUAD_SAMPLES{i_clear_word}}
-                                : o_rd_data[side_addr_r.buf_id][addr_bank(side_addr_r)];
+      out_data_r <= read_word[SIDE];
     end
   end
 
@@ -233,10 +270,65 @@ module hy_depth_stencil_mem
   endproperty
   assert property (p_side_requested);
 
+  // A side read holds its RAM's read port at its row
+  property p_side_ram_read;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (i_side_rd && (int'(i_side_addr.buf_id) < BUFFERS)) |->
+        i_rd_en[i_side_addr.buf_id][addr_bank(
+        i_side_addr
+    )] && (i_rd_row[i_side_addr.buf_id][addr_bank(
+        i_side_addr
+    )] == addr_row(
+        i_side_addr
+    ));
+  endproperty
+  assert property (p_side_ram_read);
+
+  // A read whose RAM port was held at its row returns the word last written
+  // there, or the clear word while its flag is set. The copy takes every RAM
+  // write, in reset too, and a flag set by the reset covers what it missed.
+  hy_tm_data_t               shadow       [BUFFERS][QUADS_PER_TILE];
+  logic        [READERS-1:0] check_r;
+  logic        [READERS-1:0] check_flag_r;
+  hy_tm_data_t [READERS-1:0] check_word_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_r <= '0;
+    end else begin
+      for (int i = 0; i < READERS; i++) begin
+        check_r[i] <= read_load[i] && (int'(read_addr[i].buf_id) < BUFFERS)
+            && i_rd_en[read_addr[i].buf_id][addr_bank(read_addr[i])] &&
+            (i_rd_row[read_addr[i].buf_id][addr_bank(read_addr[i])] == addr_row(read_addr[i]));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < READERS; i++) begin
+      check_flag_r[i] <= flags_r[read_addr[i].buf_id][read_addr[i].quad];
+      check_word_r[i] <= shadow[read_addr[i].buf_id][read_addr[i].quad];
+    end
+    for (int i = 0; i < WR_N; i++) begin
+      if (wr_live[i]) begin
+        shadow[i_wr_addr[i].buf_id][i_wr_addr[i].quad] <= i_wr_data[i];
+      end
+    end
+  end
+
+  for (genvar i = 0; i < READERS; i++) begin : g_read_check
+    property p_read_word;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        check_r[i] |-> (read_word[i] == (check_flag_r[i] ? {QUAD_SAMPLES{i_clear_word}}
+                                                         : check_word_r[i]));
+    endproperty
+    assert property (p_read_word);
+  end
+
   // A fast clear sets every flag of its buffer, and a write clears its own
   property p_clear_sets_flags;
     @(posedge i_clk) disable iff (!i_rst_n)
-      (i_clear_valid && (i_wr_valid == '0)) |=> (o_flags[$past(
+      (i_clear_valid && (i_wr_valid == '0)) |=> (flags_r[$past(
         i_clear_buf
     )] == '1);
   endproperty
@@ -244,7 +336,7 @@ module hy_depth_stencil_mem
 
   for (genvar i = 0; i < WR_N; i++) begin : g_wr_check
     property p_write_clears_flag;
-      @(posedge i_clk) disable iff (!i_rst_n) i_wr_valid[i] |=> !o_flags[$past(
+      @(posedge i_clk) disable iff (!i_rst_n) i_wr_valid[i] |=> !flags_r[$past(
           i_wr_addr[i].buf_id
       )][$past(
           i_wr_addr[i].quad
@@ -256,7 +348,7 @@ module hy_depth_stencil_mem
   // Flags change only by a clear or a write
   property p_flags_stable;
     @(posedge i_clk) disable iff (!i_rst_n) (!i_clear_valid && (i_wr_valid == '0)) |=> $stable(
-        o_flags
+        flags_r
     );
   endproperty
   assert property (p_flags_stable);

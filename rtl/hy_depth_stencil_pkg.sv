@@ -17,10 +17,12 @@ package hy_depth_stencil_pkg;
   localparam int BLOCK_CNT_W = $clog2(BLOCK_QUADS + 1);
   localparam int OUT_DEPTH = 5;
 
-  localparam logic [DEPTH_W-1:0] DEPTH_MAX = '1;
+  // Pipelines that read the tile buffers, in port order
+  localparam int PIPELINES = 2;
+  localparam int PIPE_EARLY = 0;
+  localparam int PIPE_LATE = 1;
 
-  typedef hy_tm_data_t [TILE_BUFS-1:0][BANKS-1:0] hy_ds_bank_data_t;
-  typedef logic [TILE_BUFS-1:0][QUADS_PER_TILE-1:0] hy_ds_flags_t;
+  localparam logic [DEPTH_W-1:0] DEPTH_MAX = '1;
 
   // ==========================================================================
   // Test controls taken from the render state

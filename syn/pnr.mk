@@ -80,8 +80,8 @@ PNR_TABLE_hy_blend_clear                  := hy_blend_clear large BUFFERS=1
 PNR_TABLE_hy_blend_mem                    := hy_blend_mem large BUFFERS=1 LANE_COUNT=1
 PNR_TABLE_hy_blend_mem_small              := hy_blend_mem small
 PNR_TABLE_hy_depth_stencil_issue          := hy_depth_stencil_issue large LANE_COUNT=1 BUFFERS=1 RENDER_STATES=8
-PNR_TABLE_hy_depth_stencil_early          := hy_depth_stencil_early large LANE_COUNT=1 BUFFERS=1 QUEUE_DEPTH=2
-PNR_TABLE_hy_depth_stencil_late           := hy_depth_stencil_late large LANE_COUNT=1 BUFFERS=1
+PNR_TABLE_hy_depth_stencil_early          := hy_depth_stencil_early large LANE_COUNT=1 QUEUE_DEPTH=2
+PNR_TABLE_hy_depth_stencil_late           := hy_depth_stencil_late large LANE_COUNT=1
 PNR_TABLE_hy_depth_stencil_bounds         := hy_depth_stencil_bounds large BUFFERS=1
 PNR_TABLE_hy_depth_stencil_mem            := hy_depth_stencil_mem large WR_N=5
 
