@@ -16,7 +16,10 @@ module hy_resolve_writeback
     input  hy_tile_info_t               i_tile_start,
     output logic                        o_reload_done,
     input  logic                        i_tile_end_valid,
+    // The walk needs no sequence number or reload flag
+    /* verilator lint_off UNUSEDSIGNAL */
     input  hy_tile_info_t               i_tile_end,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  hy_block_flags_t             i_blk_busy,
     output logic                        o_buf_free_valid,
     output logic            [BUF_W-1:0] o_buf_free_id,
@@ -73,6 +76,7 @@ module hy_resolve_writeback
   // Tile buffer readout
   // ==========================================================================
 
+  wb_tile_end_t                  walk_tile_end;
   logic                          square_valid;
   logic                          square_set;
   logic           [SQUARE_W-1:0] square_x;
@@ -87,11 +91,14 @@ module hy_resolve_writeback
   logic           [ SOURCES-1:0] seg_valid;
   logic           [ SOURCES-1:0] seg_ready;
   wb_seg_t        [ SOURCES-1:0] seg;
+  wb_walk_seg_t                  walk_seg;
   logic                          color_valid;
   logic                          color_ready;
+  logic           [  AXI_DW-1:0] color_data;
   wb_beat_t                      color;
   logic                          depth_valid;
   logic                          depth_ready;
+  logic           [  AXI_DW-1:0] depth_data;
   wb_beat_t                      depth;
   logic                          buffer_valid;
   logic                          buffer_ready;
@@ -100,12 +107,17 @@ module hy_resolve_writeback
   logic                          fill_idle;
   logic                          buf_empty;
 
+  assign walk_tile_end.tile     = i_tile_end.tile;
+  assign walk_tile_end.buf_id   = i_tile_end.buf_id;
+  assign walk_tile_end.spill    = i_tile_end.op.spill;
+  assign walk_tile_end.store_ds = i_tile_end.op.store_ds;
+
   hy_resolve_writeback_walk u_walk (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
-      .i_desc             (i_desc),
+      .i_surface          (surface_fields(i_desc)),
       .i_tile_end_valid   (i_tile_end_valid),
-      .i_tile_end         (i_tile_end),
+      .i_tile_end         (walk_tile_end),
       .i_blk_busy         (i_blk_busy),
       .o_buf_free_valid   (o_buf_free_valid),
       .o_buf_free_id      (o_buf_free_id),
@@ -134,15 +146,28 @@ module hy_resolve_writeback
       .o_tile_read_done   (tile_read_done),
       .o_seg_valid        (seg_valid[SRC_WALK]),
       .i_seg_ready        (seg_ready[SRC_WALK]),
-      .o_seg              (seg[SRC_WALK]),
+      .o_seg              (walk_seg),
       .o_color_valid      (color_valid),
       .i_color_ready      (color_ready),
-      .o_color            (color),
+      .o_color            (color_data),
       .o_depth_valid      (depth_valid),
       .i_depth_ready      (depth_ready),
-      .o_depth            (depth),
+      .o_depth            (depth_data),
       .o_idle             (walk_idle)
   );
+
+  // Walk segments and beats in the writer's form
+  assign seg[SRC_WALK].addr           = walk_seg.addr;
+  assign seg[SRC_WALK].burst.marker   = walk_seg.marker;
+  assign seg[SRC_WALK].burst.src      = walk_seg.src;
+  assign seg[SRC_WALK].burst.to_color = 1'b0;
+  assign seg[SRC_WALK].burst.beats    = walk_seg.beats;
+  assign seg[SRC_WALK].burst.x0       = '0;
+  assign seg[SRC_WALK].burst.y        = '0;
+  assign color.data                   = color_data;
+  assign color.strb                   = '1;
+  assign depth.data                   = depth_data;
+  assign depth.strb                   = '1;
 
   // ==========================================================================
   // Writeback buffer

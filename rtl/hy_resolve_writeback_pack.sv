@@ -22,9 +22,9 @@ module hy_resolve_writeback_pack
     input logic                    i_data_valid,
     input hy_tm_data_t [GROUP-1:0] i_data,
 
-    output logic     o_beat_valid,
-    input  logic     i_beat_ready,
-    output wb_beat_t o_beat
+    output logic              o_beat_valid,
+    input  logic              i_beat_ready,
+    output logic [AXI_DW-1:0] o_beat
 );
 
   localparam int CNT_W = $clog2(LAND + 1);
@@ -73,13 +73,13 @@ module hy_resolve_writeback_pack
   // Emit
   // ==========================================================================
 
-  logic     [EMIT_WORDS-1:0][31:0] emit_data_r;
-  logic     [    EMIT_W-1:0]       emit_left_r;
-  logic     [    EMIT_W-1:0]       emit_index_r;
-  logic                            emit_free;
-  logic                            beat_push;
-  logic                            beat_ready;
-  wb_beat_t                        beat;
+  logic [EMIT_WORDS-1:0][31:0] emit_data_r;
+  logic [    EMIT_W-1:0]       emit_left_r;
+  logic [    EMIT_W-1:0]       emit_index_r;
+  logic                        emit_free;
+  logic                        beat_push;
+  logic                        beat_ready;
+  logic [    AXI_DW-1:0]       beat;
 
   assign beat_push = (emit_left_r != '0) && beat_ready;
   assign emit_free = (emit_left_r == '0) || (beat_push && emit_left_r == EMIT_W'(1));
@@ -104,11 +104,10 @@ module hy_resolve_writeback_pack
     end
   end
 
-  assign beat.data = emit_data_r[AXI_WORDS*emit_index_r+:AXI_WORDS];
-  assign beat.strb = '1;
+  assign beat = emit_data_r[AXI_WORDS*emit_index_r+:AXI_WORDS];
 
   hy_fifo #(
-      .WIDTH($bits(wb_beat_t)),
+      .WIDTH(AXI_DW),
       .DEPTH(2)
   ) u_beat_fifo (
       .i_clk  (i_clk),

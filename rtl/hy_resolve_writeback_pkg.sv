@@ -82,6 +82,32 @@ package hy_resolve_writeback_pkg;
     logic [AXI_STRBW-1:0] strb;
   } wb_beat_t;
 
+  // Descriptor fields of the tile base addresses and render target limits
+  typedef struct packed {
+    logic [RT_DIM_W-1:0] width;
+    logic [RT_DIM_W-1:0] height;
+    logic [AXI_AW-1:0]   color_base;
+    logic [31:0]         color_stride;
+    logic [AXI_AW-1:0]   ds_base;
+    logic [AXI_AW-1:0]   spill_base;
+  } wb_surface_t;
+
+  // Tile end token fields read by the walk
+  typedef struct packed {
+    hy_tile_t         tile;
+    logic [BUF_W-1:0] buf_id;
+    logic             spill;
+    logic             store_ds;
+  } wb_tile_end_t;
+
+  // Walk segment, whose other burst fields are always zero
+  typedef struct packed {
+    logic [AXI_AW-1:0]  addr;
+    logic               marker;
+    wb_src_e            src;
+    logic [BEATS_W-1:0] beats;
+  } wb_walk_seg_t;
+
   // Resolved tile handed to the writeback buffer
   typedef struct packed {
     logic [AXI_AW-1:0]  color_addr;
@@ -130,6 +156,20 @@ package hy_resolve_writeback_pkg;
     end
     return {chan[3][7:0], chan[2][7:0], chan[1][7:0], chan[0][7:0]};
   endfunction
+
+  // Surface fields of a descriptor, which is taken whole and read in part
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic wb_surface_t surface_fields(hy_desc_t desc);
+    wb_surface_t surface;
+    surface.width        = desc.width;
+    surface.height       = desc.height;
+    surface.color_base   = desc.color_base;
+    surface.color_stride = desc.color_stride;
+    surface.ds_base      = desc.ds_base;
+    surface.spill_base   = desc.spill_base;
+    return surface;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Beats left before the next 4 KiB boundary, for a beat-aligned address
   /* verilator lint_off UNUSEDSIGNAL */

@@ -93,7 +93,7 @@ module hy_resolve_writeback_reload
   hy_resolve_writeback_tile_base u_tile_base (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_desc      (i_desc),
+      .i_surface   (surface_fields(i_desc)),
       .i_start     (req_pop),
       .i_tile      (req.tile),
       .o_done      (base_done),

@@ -8,19 +8,17 @@ module hy_resolve_writeback_tile_base
   import hy_pkg::*;
   import hy_resolve_writeback_pkg::*;
 (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  hy_desc_t               i_desc,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                   i_start,
-    input  hy_tile_t               i_tile,
-    output logic                   o_done,
-    output logic     [ AXI_AW-1:0] o_color_addr,
-    output logic     [ AXI_AW-1:0] o_ds_addr,
-    output logic     [ AXI_AW-1:0] o_spill_addr,
-    output logic     [LIMIT_W-1:0] o_limit_x,
-    output logic     [LIMIT_W-1:0] o_limit_y
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  wb_surface_t               i_surface,
+    input  logic                      i_start,
+    input  hy_tile_t                  i_tile,
+    output logic                      o_done,
+    output logic        [ AXI_AW-1:0] o_color_addr,
+    output logic        [ AXI_AW-1:0] o_ds_addr,
+    output logic        [ AXI_AW-1:0] o_spill_addr,
+    output logic        [LIMIT_W-1:0] o_limit_x,
+    output logic        [LIMIT_W-1:0] o_limit_y
 );
 
   localparam int IDX_W = 2 * TILE_COORD_W + 1;
@@ -43,7 +41,7 @@ module hy_resolve_writeback_tile_base
   logic     [       IDX_W-1:0] idx_acc_r;
   logic     [       IDX_W-1:0] tiles_x;
 
-  assign tiles_x = (IDX_W'(i_desc.width) + IDX_W'(TILE_PX - 1)) >> TILE_LOG2;
+  assign tiles_x = (IDX_W'(i_surface.width) + IDX_W'(TILE_PX - 1)) >> TILE_LOG2;
 
   // ==========================================================================
   // Sequencing
@@ -88,7 +86,7 @@ module hy_resolve_writeback_tile_base
     if (state_r == ST_IDLE && i_start) begin
       tile_r    <= i_tile;
       mult_r    <= i_tile.y;
-      stride_r  <= AXI_AW'(i_desc.color_stride);
+      stride_r  <= AXI_AW'(i_surface.color_stride);
       tiles_x_r <= tiles_x;
       row_acc_r <= '0;
       idx_acc_r <= '0;
@@ -123,14 +121,14 @@ module hy_resolve_writeback_tile_base
 
   always_ff @(posedge i_clk) begin
     if (state_r == ST_SUM) begin
-      o_color_addr <= i_desc.color_base + (row_acc_r << TILE_LOG2);
+      o_color_addr <= i_surface.color_base + (row_acc_r << TILE_LOG2);
       tile_index_r <= idx_acc_r + IDX_W'(tile_r.x);
-      o_limit_x    <= limit(i_desc.width, tile_r.x);
-      o_limit_y    <= limit(i_desc.height, tile_r.y);
+      o_limit_x    <= limit(i_surface.width, tile_r.x);
+      o_limit_y    <= limit(i_surface.height, tile_r.y);
     end else if (state_r == ST_ADDR) begin
       o_color_addr <= o_color_addr + (AXI_AW'(tile_r.x) << (TILE_LOG2 + 2));
-      o_ds_addr    <= i_desc.ds_base + (AXI_AW'(tile_index_r) << TILE_BYTES_LOG2);
-      o_spill_addr <= i_desc.spill_base + (AXI_AW'(tile_index_r) << TILE_BYTES_LOG2);
+      o_ds_addr    <= i_surface.ds_base + (AXI_AW'(tile_index_r) << TILE_BYTES_LOG2);
+      o_spill_addr <= i_surface.spill_base + (AXI_AW'(tile_index_r) << TILE_BYTES_LOG2);
     end
   end
 

@@ -13,16 +13,12 @@ module hy_resolve_writeback_walk
 #(
     parameter int LAND = 8
 ) (
-    input logic     i_clk,
-    input logic     i_rst_n,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input hy_desc_t i_desc,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input logic        i_clk,
+    input logic        i_rst_n,
+    input wb_surface_t i_surface,
 
     input  logic                        i_tile_end_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  hy_tile_info_t               i_tile_end,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  wb_tile_end_t                i_tile_end,
     input  hy_block_flags_t             i_blk_busy,
     output logic                        o_buf_free_valid,
     output logic            [BUF_W-1:0] o_buf_free_id,
@@ -55,14 +51,14 @@ module hy_resolve_writeback_walk
 
     output logic    o_seg_valid,
     input  logic    i_seg_ready,
-    output wb_seg_t o_seg,
+    output wb_walk_seg_t o_seg,
 
-    output logic     o_color_valid,
-    input  logic     i_color_ready,
-    output wb_beat_t o_color,
-    output logic     o_depth_valid,
-    input  logic     i_depth_ready,
-    output wb_beat_t o_depth,
+    output logic              o_color_valid,
+    input  logic              i_color_ready,
+    output logic [AXI_DW-1:0] o_color,
+    output logic              o_depth_valid,
+    input  logic              i_depth_ready,
+    output logic [AXI_DW-1:0] o_depth,
 
     output logic o_idle
 );
@@ -94,15 +90,13 @@ module hy_resolve_writeback_walk
   // Tiles
   // ==========================================================================
 
-  logic                                    end_valid;
-  logic                                    end_pop;
-  /* verilator lint_off UNUSEDSIGNAL */
-  hy_tile_info_t                           end_info;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic          [$clog2(TILE_BUFS+1)-1:0] end_count;
+  logic                                   end_valid;
+  logic                                   end_pop;
+  wb_tile_end_t                           end_info;
+  logic         [$clog2(TILE_BUFS+1)-1:0] end_count;
 
   hy_fifo #(
-      .WIDTH($bits(hy_tile_info_t)),
+      .WIDTH($bits(wb_tile_end_t)),
       .DEPTH(TILE_BUFS)
   ) u_end_fifo (
       .i_clk  (i_clk),
@@ -136,15 +130,15 @@ module hy_resolve_writeback_walk
     if (end_pop) begin
       tile_r     <= end_info.tile;
       buf_r      <= end_info.buf_id;
-      spill_r    <= end_info.op.spill;
-      store_ds_r <= end_info.op.store_ds;
+      spill_r    <= end_info.spill;
+      store_ds_r <= end_info.store_ds;
     end
   end
 
   hy_resolve_writeback_tile_base u_tile_base (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_desc      (i_desc),
+      .i_surface   (i_surface),
       .i_start     (end_pop),
       .i_tile      (end_info.tile),
       .o_done      (base_done),
@@ -335,11 +329,11 @@ module hy_resolve_writeback_walk
       o_seg_valid = !seg_sent_r;
       o_seg.addr = (phase_color_r ? spill_tile : ds_tile) +
           (AXI_AW'(quad_index({block_x, 2'd0}, quad_y)) << $clog2(QUAD_BYTES));
-      o_seg.burst.src = phase_color_r ? SRC_COLOR : SRC_DEPTH;
-      o_seg.burst.beats = BEATS_W'(QROW_BEATS);
+      o_seg.src = phase_color_r ? SRC_COLOR : SRC_DEPTH;
+      o_seg.beats = BEATS_W'(QROW_BEATS);
     end else if (state_r == ST_MARK) begin
-      o_seg_valid        = 1'b1;
-      o_seg.burst.marker = 1'b1;
+      o_seg_valid  = 1'b1;
+      o_seg.marker = 1'b1;
     end
   end
 
