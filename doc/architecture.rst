@@ -209,6 +209,10 @@ only for the slots it needs.
 The resolve shares the quad banks with the blend pipeline, which wins a bank
 when both want it. Each of the four quads of a square is granted on its own,
 so a square is read in one or two clocks while the pipeline keeps running.
+The writeback buffer takes the returning quads straight from the side port,
+box-filters each one in the clock it returns, and writes the square once its
+last quad is in. The walk that issues the reads holds only the quads of spill
+rows.
 
 A tile buffer is released when every reader of it has finished: the resolve,
 and the depth-stencil store or the spill when there is one. Spills, reloads

@@ -81,7 +81,6 @@ module hy_resolve_writeback
   logic                          square_set;
   logic           [SQUARE_W-1:0] square_x;
   logic           [SQUARE_W-1:0] square_y;
-  hy_tm_square_t                 square;
   wb_full_tiles_t                full;
   logic                          write_busy;
   logic                          job_valid;
@@ -127,7 +126,7 @@ module hy_resolve_writeback
       .o_col_rd_members   (o_col_rd_members),
       .i_col_rd_grant     (i_col_rd_grant),
       .i_col_rd_data_valid(i_col_rd_data_valid),
-      .i_col_rd_data      (i_col_rd_data),
+      .i_col_rd_data      (i_col_rd_data[LANES-1:0]),
       .o_ds_rd_valid      (o_ds_rd_valid),
       .i_ds_rd_ready      (i_ds_rd_ready),
       .o_ds_rd_addr       (o_ds_rd_addr),
@@ -137,7 +136,6 @@ module hy_resolve_writeback
       .o_square_set       (square_set),
       .o_square_x         (square_x),
       .o_square_y         (square_y),
-      .o_square           (square),
       .i_full             (full),
       .i_write_busy       (write_busy),
       .o_job_valid        (job_valid),
@@ -181,34 +179,35 @@ module hy_resolve_writeback
   wb_word_t  [SQUARE_PX-1:0][WB_COLS-1:0] bank_rd_data;
 
   hy_resolve_writeback_buf u_buf (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_wide          (i_desc.fmt_rgb10a2),
-      .i_stride        (i_desc.color_stride),
-      .i_square_valid  (square_valid),
-      .i_square_set    (square_set),
-      .i_square_x      (square_x),
-      .i_square_y      (square_y),
-      .i_square        (square),
-      .o_full          (full),
-      .o_write_busy    (write_busy),
-      .i_job_valid     (job_valid),
-      .o_job_ready     (job_ready),
-      .i_job           (job),
-      .i_tile_read_done(tile_read_done),
-      .o_seg_valid     (seg_valid[SRC_BUF]),
-      .i_seg_ready     (seg_ready[SRC_BUF]),
-      .o_seg           (seg[SRC_BUF]),
-      .o_beat_valid    (buffer_valid),
-      .i_beat_ready    (buffer_ready),
-      .o_beat          (buffer),
-      .o_bank_wr       (bank_wr),
-      .o_bank_wr_addr  (bank_wr_addr),
-      .o_bank_wr_data  (bank_wr_data),
-      .o_bank_rd       (bank_rd),
-      .o_bank_rd_addr  (bank_rd_addr),
-      .i_bank_rd_data  (bank_rd_data),
-      .o_empty         (buf_empty)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_wide             (i_desc.fmt_rgb10a2),
+      .i_stride           (i_desc.color_stride),
+      .i_col_rd_data_valid(i_col_rd_data_valid),
+      .i_col_rd_data      (i_col_rd_data),
+      .i_square_valid     (square_valid),
+      .i_square_set       (square_set),
+      .i_square_x         (square_x),
+      .i_square_y         (square_y),
+      .o_full             (full),
+      .o_write_busy       (write_busy),
+      .i_job_valid        (job_valid),
+      .o_job_ready        (job_ready),
+      .i_job              (job),
+      .i_tile_read_done   (tile_read_done),
+      .o_seg_valid        (seg_valid[SRC_BUF]),
+      .i_seg_ready        (seg_ready[SRC_BUF]),
+      .o_seg              (seg[SRC_BUF]),
+      .o_beat_valid       (buffer_valid),
+      .i_beat_ready       (buffer_ready),
+      .o_beat             (buffer),
+      .o_bank_wr          (bank_wr),
+      .o_bank_wr_addr     (bank_wr_addr),
+      .o_bank_wr_data     (bank_wr_data),
+      .o_bank_rd          (bank_rd),
+      .o_bank_rd_addr     (bank_rd_addr),
+      .i_bank_rd_data     (bank_rd_data),
+      .o_empty            (buf_empty)
   );
 
   hy_resolve_writeback_banks u_banks (
@@ -369,6 +368,15 @@ module hy_resolve_writeback
     @(posedge i_clk) disable iff (!i_rst_n) i_tile_end_valid |-> !released_r[i_tile_end.buf_id];
   endproperty
   assert property (p_tile_end_claimed);
+
+  // The buffer filters square members as they return, so the color format
+  // must hold while the walk has reads out
+  property p_format_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) !walk_idle |-> i_desc.fmt_rgb10a2 == $past(
+        i_desc.fmt_rgb10a2
+    );
+  endproperty
+  assert property (p_format_stable);
 `endif
 
 endmodule

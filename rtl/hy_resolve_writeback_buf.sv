@@ -18,11 +18,12 @@ module hy_resolve_writeback_buf
     input logic        i_wide,
     input logic [31:0] i_stride,
 
+    input  logic           [         3:0] i_col_rd_data_valid,
+    input  hy_tm_square_t                 i_col_rd_data,
     input  logic                          i_square_valid,
     input  logic                          i_square_set,
     input  logic           [SQUARE_W-1:0] i_square_x,
     input  logic           [SQUARE_W-1:0] i_square_y,
-    input  hy_tm_square_t                 i_square,
     output wb_full_tiles_t                o_full,
     output logic                          o_write_busy,
 
@@ -60,20 +61,42 @@ module hy_resolve_writeback_buf
   // Resolve writes
   // ==========================================================================
 
+  // Each member of a square read is filtered in the clock it returns and held
+  // until the read completes. Members of spill rows pass here too and are
+  // overwritten by the next square's.
+  wb_quad_px_t [         3:0] member_px;
+  wb_quad_px_t [         3:0] held_px_r;
+  wb_quad_px_t [         3:0] square_px;
+  wb_square_t                 resolved;
+  logic                       write_r;
+  logic                       write_set_r;
+  logic        [SQUARE_W-1:0] write_x_r;
+  logic        [SQUARE_W-1:0] write_y_r;
+  wb_square_t                 write_data_r;
+
+  always_comb begin
+    for (int j = 0; j < 4; j++) begin
+      for (int p = 0; p < 4; p++) begin
+        member_px[j][p] = box(i_wide, i_col_rd_data[j][SAMPLES*p+:SAMPLES]);
+      end
+      square_px[j] = i_col_rd_data_valid[j] ? member_px[j] : held_px_r[j];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int j = 0; j < 4; j++) begin
+      if (i_col_rd_data_valid[j]) begin
+        held_px_r[j] <= member_px[j];
+      end
+    end
+  end
+
   // Quad member j covers pixels (2 j[0], 2 j[1]) to (2 j[0] + 1, 2 j[1] + 1)
   // of the square, and its pixel p sits at (p[0], p[1]) within the quad
-  wb_square_t                resolved;
-  logic                      write_r;
-  logic                      write_set_r;
-  logic       [SQUARE_W-1:0] write_x_r;
-  logic       [SQUARE_W-1:0] write_y_r;
-  wb_square_t                write_data_r;
-
   always_comb begin
     for (int py = 0; py < SQUARE_PX; py++) begin
       for (int px = 0; px < SQUARE_PX; px++) begin
-        resolved[py][px] =
-            box(i_wide, i_square[(py&2)|(px>>1)][SAMPLES*(2*(py&1)+(px&1))+:SAMPLES]);
+        resolved[py][px] = square_px[(py&2)|(px>>1)][2*(py&1)+(px&1)];
       end
     end
   end

@@ -118,6 +118,9 @@ package hy_resolve_writeback_pkg;
 
   typedef logic [SQUARE_PX-1:0][SQUARE_PX-1:0][31:0] wb_square_t;
 
+  // Resolved pixels of one quad, [p] at (p[0], p[1])
+  typedef logic [3:0][31:0] wb_quad_px_t;
+
   // One pixel row of a square, and one enable per bank, [phase][column]
   typedef logic [SQUARE_PX-1:0][31:0] wb_word_t;
   typedef logic [SQUARE_PX-1:0][WB_COLS-1:0] wb_banks_t;

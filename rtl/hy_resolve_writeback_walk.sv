@@ -23,24 +23,23 @@ module hy_resolve_writeback_walk
     output logic                        o_buf_free_valid,
     output logic            [BUF_W-1:0] o_buf_free_id,
 
-    output logic                o_col_rd_valid,
-    output hy_tm_addr_t         o_col_rd_addr,
-    output logic                o_col_rd_square,
-    output logic          [3:0] o_col_rd_members,
-    input  logic          [3:0] i_col_rd_grant,
-    input  logic          [3:0] i_col_rd_data_valid,
-    input  hy_tm_square_t       i_col_rd_data,
-    output logic                o_ds_rd_valid,
-    input  logic                i_ds_rd_ready,
-    output hy_tm_addr_t         o_ds_rd_addr,
-    input  logic                i_ds_rd_data_valid,
-    input  hy_tm_data_t         i_ds_rd_data,
+    output logic                    o_col_rd_valid,
+    output hy_tm_addr_t             o_col_rd_addr,
+    output logic                    o_col_rd_square,
+    output logic        [      3:0] o_col_rd_members,
+    input  logic        [      3:0] i_col_rd_grant,
+    input  logic        [      3:0] i_col_rd_data_valid,
+    input  hy_tm_data_t [LANES-1:0] i_col_rd_data,
+    output logic                    o_ds_rd_valid,
+    input  logic                    i_ds_rd_ready,
+    output hy_tm_addr_t             o_ds_rd_addr,
+    input  logic                    i_ds_rd_data_valid,
+    input  hy_tm_data_t             i_ds_rd_data,
 
     output logic                          o_square_valid,
     output logic                          o_square_set,
     output logic           [SQUARE_W-1:0] o_square_x,
     output logic           [SQUARE_W-1:0] o_square_y,
-    output hy_tm_square_t                 o_square,
     input  wb_full_tiles_t                i_full,
     input  logic                          i_write_busy,
 
@@ -240,44 +239,44 @@ module hy_resolve_writeback_walk
   // Walk
   // ==========================================================================
 
-  logic                               phase_color_r;
-  logic                               resolve_mode;
-  logic          [        QROW_W-1:0] qrow_r;
-  logic          [         COL_W-1:0] rd_col_r;
-  logic          [         COL_W-1:0] rd_step;
-  logic                               seg_sent_r;
-  logic          [               1:0] square_r;
-  logic          [       BLOCK_W-1:0] block_x;
-  logic          [       BLOCK_W-1:0] block_y;
-  logic          [      SQUARE_W-1:0] square_x;
-  logic          [      SQUARE_W-1:0] square_y;
-  logic                               square_in;
-  logic                               square_go;
-  logic          [        QUAD_W-1:0] quad_x;
-  logic          [        QUAD_W-1:0] quad_y;
-  logic                               rd_port_free;
-  logic                               col_room;
-  logic                               ds_room;
-  logic                               col_none;
-  logic                               ds_none;
-  logic                               row_load;
-  logic                               seg_fire;
-  logic                               qrow_done;
-  logic                               phase_done;
-  logic                               last_phase;
-  logic                               meta_ready;
-  logic                               col_load;
-  logic                               col_fire;
-  logic                               read_done;
-  logic          [               3:0] members_r;
-  logic          [               3:0] members_used;
-  hy_tm_square_t                      held_r;
-  hy_tm_square_t                      assembled;
-  logic                               meta_valid;
-  logic                               meta_empty;
-  meta_t                              meta_in;
-  meta_t                              meta;
-  logic          [$clog2(META+1)-1:0] meta_count;
+  logic                             phase_color_r;
+  logic                             resolve_mode;
+  logic        [        QROW_W-1:0] qrow_r;
+  logic        [         COL_W-1:0] rd_col_r;
+  logic        [         COL_W-1:0] rd_step;
+  logic                             seg_sent_r;
+  logic        [               1:0] square_r;
+  logic        [       BLOCK_W-1:0] block_x;
+  logic        [       BLOCK_W-1:0] block_y;
+  logic        [      SQUARE_W-1:0] square_x;
+  logic        [      SQUARE_W-1:0] square_y;
+  logic                             square_in;
+  logic                             square_go;
+  logic        [        QUAD_W-1:0] quad_x;
+  logic        [        QUAD_W-1:0] quad_y;
+  logic                             rd_port_free;
+  logic                             col_room;
+  logic                             ds_room;
+  logic                             col_none;
+  logic                             ds_none;
+  logic                             row_load;
+  logic                             seg_fire;
+  logic                             qrow_done;
+  logic                             phase_done;
+  logic                             last_phase;
+  logic                             meta_ready;
+  logic                             col_load;
+  logic                             col_fire;
+  logic                             read_done;
+  logic        [               3:0] members_r;
+  logic        [               3:0] members_used;
+  hy_tm_data_t [         LANES-1:0] held_r;
+  hy_tm_data_t [         LANES-1:0] assembled;
+  logic                             meta_valid;
+  logic                             meta_empty;
+  meta_t                            meta_in;
+  meta_t                            meta;
+  logic        [$clog2(META+1)-1:0] meta_count;
 
   assign block_x = block_r[BLOCK_W-1:0];
   assign block_y = block_r[BLOCK_IDX_W-1:BLOCK_W];
@@ -527,8 +526,10 @@ module hy_resolve_writeback_walk
   assign read_done    = (i_col_rd_data_valid != '0)
                         && ((members_r | i_col_rd_data_valid) == members_used);
 
+  // Only row members are held here. The writeback buffer takes the side port
+  // data of a square itself and filters each member as it arrives.
   always_comb begin
-    for (int j = 0; j < 4; j++) begin
+    for (int j = 0; j < LANES; j++) begin
       assembled[j] = i_col_rd_data_valid[j] ? i_col_rd_data[j] : held_r[j];
     end
   end
@@ -544,7 +545,7 @@ module hy_resolve_writeback_walk
   end
 
   always_ff @(posedge i_clk) begin
-    for (int j = 0; j < 4; j++) begin
+    for (int j = 0; j < LANES; j++) begin
       if (i_col_rd_data_valid[j]) begin
         held_r[j] <= i_col_rd_data[j];
       end
@@ -555,7 +556,6 @@ module hy_resolve_writeback_walk
   assign o_square_set   = meta.set;
   assign o_square_x     = meta.x;
   assign o_square_y     = meta.y;
-  assign o_square       = assembled;
 
   hy_resolve_writeback_pack #(
       .LAND (LAND),
@@ -567,7 +567,7 @@ module hy_resolve_writeback_walk
       .o_room          (col_room),
       .o_none_in_flight(col_none),
       .i_data_valid    (read_done && !meta.square),
-      .i_data          (assembled[LANES-1:0]),
+      .i_data          (assembled),
       .o_beat_valid    (o_color_valid),
       .i_beat_ready    (i_color_ready),
       .o_beat          (o_color)
