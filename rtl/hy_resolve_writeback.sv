@@ -16,7 +16,10 @@ module hy_resolve_writeback
     input  hy_tile_info_t               i_tile_start,
     output logic                        o_reload_done,
     input  logic                        i_tile_end_valid,
+    // The walk needs no sequence number or reload flag
+    /* verilator lint_off UNUSEDSIGNAL */
     input  hy_tile_info_t               i_tile_end,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  hy_block_flags_t             i_blk_busy,
     output logic                        o_buf_free_valid,
     output logic            [BUF_W-1:0] o_buf_free_id,
@@ -73,11 +76,11 @@ module hy_resolve_writeback
   // Tile buffer readout
   // ==========================================================================
 
+  wb_tile_end_t                  walk_tile_end;
   logic                          square_valid;
   logic                          square_set;
   logic           [SQUARE_W-1:0] square_x;
   logic           [SQUARE_W-1:0] square_y;
-  hy_tm_square_t                 square;
   wb_full_tiles_t                full;
   logic                          write_busy;
   logic                          job_valid;
@@ -87,11 +90,14 @@ module hy_resolve_writeback
   logic           [ SOURCES-1:0] seg_valid;
   logic           [ SOURCES-1:0] seg_ready;
   wb_seg_t        [ SOURCES-1:0] seg;
+  wb_walk_seg_t                  walk_seg;
   logic                          color_valid;
   logic                          color_ready;
+  logic           [  AXI_DW-1:0] color_data;
   wb_beat_t                      color;
   logic                          depth_valid;
   logic                          depth_ready;
+  logic           [  AXI_DW-1:0] depth_data;
   wb_beat_t                      depth;
   logic                          buffer_valid;
   logic                          buffer_ready;
@@ -100,12 +106,17 @@ module hy_resolve_writeback
   logic                          fill_idle;
   logic                          buf_empty;
 
+  assign walk_tile_end.tile     = i_tile_end.tile;
+  assign walk_tile_end.buf_id   = i_tile_end.buf_id;
+  assign walk_tile_end.spill    = i_tile_end.op.spill;
+  assign walk_tile_end.store_ds = i_tile_end.op.store_ds;
+
   hy_resolve_writeback_walk u_walk (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
-      .i_desc             (i_desc),
+      .i_surface          (surface_fields(i_desc)),
       .i_tile_end_valid   (i_tile_end_valid),
-      .i_tile_end         (i_tile_end),
+      .i_tile_end         (walk_tile_end),
       .i_blk_busy         (i_blk_busy),
       .o_buf_free_valid   (o_buf_free_valid),
       .o_buf_free_id      (o_buf_free_id),
@@ -115,7 +126,7 @@ module hy_resolve_writeback
       .o_col_rd_members   (o_col_rd_members),
       .i_col_rd_grant     (i_col_rd_grant),
       .i_col_rd_data_valid(i_col_rd_data_valid),
-      .i_col_rd_data      (i_col_rd_data),
+      .i_col_rd_data      (i_col_rd_data[LANES-1:0]),
       .o_ds_rd_valid      (o_ds_rd_valid),
       .i_ds_rd_ready      (i_ds_rd_ready),
       .o_ds_rd_addr       (o_ds_rd_addr),
@@ -125,7 +136,6 @@ module hy_resolve_writeback
       .o_square_set       (square_set),
       .o_square_x         (square_x),
       .o_square_y         (square_y),
-      .o_square           (square),
       .i_full             (full),
       .i_write_busy       (write_busy),
       .o_job_valid        (job_valid),
@@ -134,15 +144,28 @@ module hy_resolve_writeback
       .o_tile_read_done   (tile_read_done),
       .o_seg_valid        (seg_valid[SRC_WALK]),
       .i_seg_ready        (seg_ready[SRC_WALK]),
-      .o_seg              (seg[SRC_WALK]),
+      .o_seg              (walk_seg),
       .o_color_valid      (color_valid),
       .i_color_ready      (color_ready),
-      .o_color            (color),
+      .o_color            (color_data),
       .o_depth_valid      (depth_valid),
       .i_depth_ready      (depth_ready),
-      .o_depth            (depth),
+      .o_depth            (depth_data),
       .o_idle             (walk_idle)
   );
+
+  // Walk segments and beats in the writer's form
+  assign seg[SRC_WALK].addr           = walk_seg.addr;
+  assign seg[SRC_WALK].burst.marker   = walk_seg.marker;
+  assign seg[SRC_WALK].burst.src      = walk_seg.src;
+  assign seg[SRC_WALK].burst.to_color = 1'b0;
+  assign seg[SRC_WALK].burst.beats    = walk_seg.beats;
+  assign seg[SRC_WALK].burst.x0       = '0;
+  assign seg[SRC_WALK].burst.y        = '0;
+  assign color.data                   = color_data;
+  assign color.strb                   = '1;
+  assign depth.data                   = depth_data;
+  assign depth.strb                   = '1;
 
   // ==========================================================================
   // Writeback buffer
@@ -156,34 +179,35 @@ module hy_resolve_writeback
   wb_word_t  [SQUARE_PX-1:0][WB_COLS-1:0] bank_rd_data;
 
   hy_resolve_writeback_buf u_buf (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_wide          (i_desc.fmt_rgb10a2),
-      .i_stride        (i_desc.color_stride),
-      .i_square_valid  (square_valid),
-      .i_square_set    (square_set),
-      .i_square_x      (square_x),
-      .i_square_y      (square_y),
-      .i_square        (square),
-      .o_full          (full),
-      .o_write_busy    (write_busy),
-      .i_job_valid     (job_valid),
-      .o_job_ready     (job_ready),
-      .i_job           (job),
-      .i_tile_read_done(tile_read_done),
-      .o_seg_valid     (seg_valid[SRC_BUF]),
-      .i_seg_ready     (seg_ready[SRC_BUF]),
-      .o_seg           (seg[SRC_BUF]),
-      .o_beat_valid    (buffer_valid),
-      .i_beat_ready    (buffer_ready),
-      .o_beat          (buffer),
-      .o_bank_wr       (bank_wr),
-      .o_bank_wr_addr  (bank_wr_addr),
-      .o_bank_wr_data  (bank_wr_data),
-      .o_bank_rd       (bank_rd),
-      .o_bank_rd_addr  (bank_rd_addr),
-      .i_bank_rd_data  (bank_rd_data),
-      .o_empty         (buf_empty)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_wide             (i_desc.fmt_rgb10a2),
+      .i_stride           (i_desc.color_stride),
+      .i_col_rd_data_valid(i_col_rd_data_valid),
+      .i_col_rd_data      (i_col_rd_data),
+      .i_square_valid     (square_valid),
+      .i_square_set       (square_set),
+      .i_square_x         (square_x),
+      .i_square_y         (square_y),
+      .o_full             (full),
+      .o_write_busy       (write_busy),
+      .i_job_valid        (job_valid),
+      .o_job_ready        (job_ready),
+      .i_job              (job),
+      .i_tile_read_done   (tile_read_done),
+      .o_seg_valid        (seg_valid[SRC_BUF]),
+      .i_seg_ready        (seg_ready[SRC_BUF]),
+      .o_seg              (seg[SRC_BUF]),
+      .o_beat_valid       (buffer_valid),
+      .i_beat_ready       (buffer_ready),
+      .o_beat             (buffer),
+      .o_bank_wr          (bank_wr),
+      .o_bank_wr_addr     (bank_wr_addr),
+      .o_bank_wr_data     (bank_wr_data),
+      .o_bank_rd          (bank_rd),
+      .o_bank_rd_addr     (bank_rd_addr),
+      .i_bank_rd_data     (bank_rd_data),
+      .o_empty            (buf_empty)
   );
 
   hy_resolve_writeback_banks u_banks (
@@ -344,6 +368,15 @@ module hy_resolve_writeback
     @(posedge i_clk) disable iff (!i_rst_n) i_tile_end_valid |-> !released_r[i_tile_end.buf_id];
   endproperty
   assert property (p_tile_end_claimed);
+
+  // The buffer filters square members as they return, so the color format
+  // must hold while the walk has reads out
+  property p_format_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) !walk_idle |-> i_desc.fmt_rgb10a2 == $past(
+        i_desc.fmt_rgb10a2
+    );
+  endproperty
+  assert property (p_format_stable);
 `endif
 
 endmodule
