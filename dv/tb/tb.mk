@@ -6,7 +6,7 @@ TB_DIR      := dv/tb
 TB_CASES    := dv/tests/cases
 TB_SRCS     := $(addprefix $(TB_DIR)/,tb_main.cpp tb_tests.cpp tb_measure.cpp tb_frame.cpp \
                tb_harness.cpp tb_axi_mem.cpp tb_shader.cpp tb_stream.cpp tb_util.cpp tb_review.cpp \
-               tb_random.cpp tb_directed.cpp tb_rules.cpp) \
+               tb_random.cpp tb_directed.cpp tb_rules.cpp tb_passes.cpp) \
                dv/ref/hy_ref.cpp
 TB_HDRS     := $(wildcard $(TB_DIR)/*.h) dv/ref/hy_ref.h $(TB_DIR)/tb_public.vlt
 TB_RTL      := $(shell grep "\.sv$$" rtl/hy_files.f 2>/dev/null)

@@ -598,9 +598,21 @@ bool Session::check_counters(const std::vector<int>& indices) {
   read_counters(values);
   uint64_t want[reg::COUNTER_COUNT] = {};
   bool     late = false, coarse = false;
+
+  // Tiles rendered and partial renders follow from the heap rule only in
+  // one pass or with one tile entry per triangle. For other frames the
+  // final pass visits every tile and a partial pass at most every tile.
+  uint64_t open_tiles = 0, open_most = 0;
   for (int index : indices) {
     const hy_ref::Expected& expected = frames[index].expected;
-    if (!frames[index].single_pass) return true;
+    if (frames[index].single_pass || expected.passes_known) {
+      want[reg::CNT_TILES] += expected.tiles_rendered;
+      want[reg::CNT_PARTIALS] += expected.partial_renders;
+    } else {
+      uint64_t tiles = tiles_x(frames[index].frame.desc) * tiles_y(frames[index].frame.desc);
+      open_tiles += tiles;
+      open_most = std::max(open_most, tiles);
+    }
     want[reg::CNT_TRI_RECEIVED] += expected.tri_received;
     want[reg::CNT_TRI_CULLED] += expected.tri_culled;
     want[reg::CNT_TRI_MALFORMED] += expected.tri_malformed;
@@ -612,8 +624,6 @@ bool Session::check_counters(const std::vector<int>& indices) {
     want[reg::CNT_QUADS_ISSUED] += expected.quads_issued;
     want[reg::CNT_QUADS_DISCARD] += expected.quads_discarded;
     want[reg::CNT_QUADS_RETIRED] += expected.quads_retired;
-    want[reg::CNT_TILES] += expected.tiles_rendered;
-    want[reg::CNT_PARTIALS] += expected.partial_renders;
     late |= expected.late_states;
     coarse |= expected.coarse_states;
   }
@@ -631,6 +641,7 @@ bool Session::check_counters(const std::vector<int>& indices) {
     bool        exact;
   };
   bool         quads_exact = !late && !coarse;
+  bool         passes_exact = open_tiles == 0;
   const Named  checked[] = {
       {reg::CNT_TRI_RECEIVED, "triangles received", true},
       {reg::CNT_TRI_CULLED, "triangles culled", true},
@@ -644,8 +655,8 @@ bool Session::check_counters(const std::vector<int>& indices) {
       {reg::CNT_QUADS_ISSUED, "quads issued", quads_exact},
       {reg::CNT_QUADS_DISCARD, "quads with a discarded pixel", quads_exact},
       {reg::CNT_QUADS_RETIRED, "quads retired", quads_exact},
-      {reg::CNT_TILES, "tiles rendered", true},
-      {reg::CNT_PARTIALS, "partial renders", true},
+      {reg::CNT_TILES, "tiles rendered", passes_exact},
+      {reg::CNT_PARTIALS, "partial renders", passes_exact},
       {reg::CNT_AXI_READS, "AXI read beats", true},
       {reg::CNT_AXI_WRITES, "AXI write beats", true},
       {reg::CNT_SHADER_STALL, "shader request stall clocks", true},
@@ -661,6 +672,13 @@ bool Session::check_counters(const std::vector<int>& indices) {
                   static_cast<unsigned long long>(values[item.counter]),
                   static_cast<unsigned long long>(want[item.counter])));
     }
+  }
+
+  uint64_t tiles = values[reg::CNT_TILES], partials = values[reg::CNT_PARTIALS];
+  if (!passes_exact && (partials < want[reg::CNT_PARTIALS] || tiles < want[reg::CNT_TILES] + open_tiles ||
+                        tiles > want[reg::CNT_TILES] + open_tiles + (partials - want[reg::CNT_PARTIALS]) * open_most)) {
+    fail(format("tiles rendered %llu with %llu partial renders, outside the bounds of the passes",
+                static_cast<unsigned long long>(tiles), static_cast<unsigned long long>(partials)));
   }
 
   // Demotion turns early kills into requests, and coarse rejection removes
@@ -706,8 +724,9 @@ bool Session::check_counters(const std::vector<int>& indices) {
   for (int counter = 0; counter < reg::COUNTER_COUNT; counter++) {
     all += format(" %llu", static_cast<unsigned long long>(values[counter]));
   }
-  printf("  counters 0x100 to 0x188:%s%s\n", all.c_str(),
-         quads_exact ? "" : " (quad counts checked against bounds)");
+  printf("  counters 0x100 to 0x188:%s%s%s\n", all.c_str(),
+         quads_exact ? "" : " (quad counts checked against bounds)",
+         passes_exact ? "" : " (tiles and partial renders checked against bounds)");
   return good;
 }
 

@@ -26,7 +26,7 @@ const char* plus_argument(int argc, char** argv, const char* name) {
 
 std::vector<TestEntry> every_test() {
   std::vector<TestEntry> joined = tests();
-  for (const auto* more : {&random_tests(), &measure_tests(), &directed_tests(), &rule_tests()}) {
+  for (const auto* more : {&random_tests(), &measure_tests(), &directed_tests(), &rule_tests(), &pass_tests()}) {
     joined.insert(joined.end(), more->begin(), more->end());
   }
   return joined;

@@ -114,17 +114,6 @@ void expect_states_zero(Harness& harness, const char* when) {
   printf("  %d of %u render state words nonzero %s\n", wrong, STATE_WORDS, when);
 }
 
-hy_ref::Frame small_random_frame(Random& random, uint32_t width, uint32_t height, int triangles, int slot) {
-  hy_ref::Frame frame = default_frame(width, height, slot);
-  frame.desc.store_ds = true;
-  for (auto& state : frame.states) state = random_state(random, true);
-  for (int index = 0; index < triangles; index++) {
-    frame.beats.push_back(random_triangle(random, frame.desc, 20, 700, random.below(64)));
-  }
-  close_packet(frame);
-  return frame;
-}
-
 // Stages and pushes a frame, streams it and waits until its quads are at
 // the shader, then resets the block and the bus models
 bool reset_while_shading(TestContext& test, const hy_ref::Frame& frame) {
@@ -640,8 +629,8 @@ bool rule_shader_ignored_discard(TestContext& test) {
 
 // The request of an early-tested quad carries the samples that pass its
 // early test, that of a late-tested quad its rasterized coverage, and every
-// early-state quad with a passing sample is requested once. Frame 0 has no
-// late state, so none of its quads may be tested late.
+// quad with a sample that passes its early or late test is requested once.
+// Frame 0 has no late state, so none of its quads may be tested late.
 bool rule_request_coverage(TestContext& test) {
   Harness&                   harness = test.harness;
   Session&                   session = test.session;
@@ -715,7 +704,10 @@ bool rule_request_coverage(TestContext& test) {
       }
     }
 
-    // Early-state quads with a passing sample, each of which must be requested
+    // Quads with a sample that passes its test in submission order, each of
+    // which must be requested. A late-state quad whose samples all fail can
+    // be left out by the coarse test, and one whose passing samples are all
+    // in discarded pixels has none in the model.
     std::vector<uint32_t> state_of;
     for (const auto& beat : frame.beats) {
       if (!beat.no_triangle) state_of.push_back(hy_ref::decode_triangle(beat).state_id & 63);
@@ -723,13 +715,12 @@ bool rule_request_coverage(TestContext& test) {
     int missed = 0;
     for (const auto& entry : expected.quads) {
       uint32_t seq = static_cast<uint32_t>(entry.first >> 26);
-      if (!entry.second.early || hy_ref::state_needs_late(hy_ref::decode_state(frame.states[state_of[seq]]))) continue;
-      if (!requested.count(entry.first)) {
-        missed++;
-        fail(format("frame %u seq %u quad (%u, %u) has passing samples 0x%04x and was not requested", index, seq,
-                    static_cast<uint32_t>(entry.first & 0x1FFF), static_cast<uint32_t>((entry.first >> 13) & 0x1FFF),
-                    entry.second.early));
-      }
+      if (!entry.second.early || requested.count(entry.first)) continue;
+      bool late_state = hy_ref::state_needs_late(hy_ref::decode_state(frame.states[state_of[seq]]));
+      missed++;
+      fail(format("frame %u seq %u quad (%u, %u) has passing samples 0x%04x%s and was not requested", index, seq,
+                  static_cast<uint32_t>(entry.first & 0x1FFF), static_cast<uint32_t>((entry.first >> 13) & 0x1FFF),
+                  entry.second.early, late_state ? " in its late test" : ""));
     }
     printf("  frame %u: %d early, %d demoted and %d late requests, %d quads missed\n", index, early, demoted, late,
            missed);

@@ -264,6 +264,18 @@ void expect_error_status(Harness& harness, uint32_t bit, uint32_t forbidden, con
   if (read_register(harness, reg::ERR_STATUS)) Log::error("register", "ERR_STATUS not cleared by W1C");
 }
 
+// Random states and triangles, with the depth-stencil store
+hy_ref::Frame small_random_frame(Random& random, uint32_t width, uint32_t height, int triangles, int slot) {
+  hy_ref::Frame frame = default_frame(width, height, slot);
+  frame.desc.store_ds = true;
+  for (auto& state : frame.states) state = random_state(random, true);
+  for (int index = 0; index < triangles; index++) {
+    frame.beats.push_back(random_triangle(random, frame.desc, 20, 700, random.below(64)));
+  }
+  close_packet(frame);
+  return frame;
+}
+
 uint64_t cycle_budget(const FrameCase& entry) {
   const hy_ref::Desc& desc = entry.frame.desc;
   uint64_t tiles  = tiles_x(desc) * tiles_y(desc);

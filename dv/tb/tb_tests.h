@@ -46,6 +46,9 @@ const std::vector<TestEntry>& directed_tests();
 // Register, interrupt, shader field and error rules of the specification
 const std::vector<TestEntry>& rule_tests();
 
+// Surfaces, frame sequencing and counters across passes
+const std::vector<TestEntry>& pass_tests();
+
 // ============================================================================
 // Shared generators
 // ============================================================================
@@ -56,6 +59,7 @@ hy_ref::Beat random_triangle(Random& random, const hy_ref::Desc& desc, double mi
                              double max_area, uint32_t state, double margin = 8.0);
 hy_ref::StateWords random_state(Random& random, bool allow_late);
 hy_ref::StateWords counter_state(Random& random, bool exact);
+hy_ref::Frame      small_random_frame(Random& random, uint32_t width, uint32_t height, int triangles, int slot);
 void               randomize_backpressure(Harness& harness);
 bool               run_frames(TestContext& test, const std::vector<hy_ref::Frame>& frames,
                               double gap = 0.0, bool counters = false);
