@@ -77,7 +77,9 @@ Rules                  ``rule_*``, rules of the interface specification at the
                        ports: reset values, register bits and APB access,
                        status and interrupts, counter control, blend and cull
                        codes, shader fields and request coverage, AXI errors,
-                       partial renders and spill surfaces
+                       partial renders and spill surfaces, resolve writes and
+                       client reads, stream phases, reset with frames queued,
+                       counters across passes
 Directed               ``directed_*``, written for planted faults that survived
                        (mutation document)
 =====================  ======================================================
@@ -264,3 +266,232 @@ name, so elaboration stops) and on a macro model reporting an unknown enable
 or address after the reset clocks. Icarus elaborates the whole netlist in
 one process, so the memory of ``gls-reset-x`` grows with the cell count of
 the build, while that of ``gls-single`` goes with its largest unit.
+
+Requirements and cases
+======================
+
+The requirements of the block and the top-level cases that check them are
+given in the following table, with the section of the interface
+specification that defines each rule. A case is listed only where its code
+was read and found to compare or assert the property, and a case that only
+runs a feature is not listed. "Every case" means every case of ``top.list``
+and ``review.list`` through the port models and the comparison with the
+reference model: the image, the depth-stencil surface when STORE_DS is set,
+and the decoded lists of a frame that fits in one pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 17 30 23
+
+   * - Requirement
+     - Specification
+     - Cases
+     - Limits of the check
+   * - Every triangle is listed, in submission order, in every tile where it
+       covers a sample, by the tile test and the sample window
+     - Binning
+     - Every case (decoded lists, rising entries, record words), ``single``,
+       ``mesh``, ``degenerate``, ``directed_box_gaps``, ``random_edges``
+     - Lists are compared only for frames that fit in one pass. The model's
+       rule is checked against every sample by ``test-ref``.
+   * - Group-level lists, merged with tile lists in submission order
+     - Binning, Group level
+     - ``group_level``, ``review_dr1``, ``random_large``, ``partial_reload``
+     -
+   * - Heap of 64-byte chunks, linked lists, headers, writes only inside the
+       heap and the header tables
+     - Memory formats
+     - Every case (lists decoded through headers and links, the write
+       address check of the memory model)
+     - Which chunk holds a record is not specified and not checked.
+   * - Exhaustion, partial render, spill, reload and resume with the result
+       of a render without exhaustion
+     - Heap, Partial render
+     - ``exhaustion``, ``partial_reload``, ``review_dr1``, ``review_dr9``,
+       ``review_dr24``, ``review_dr25``, ``rule_spill_surfaces``, ``random``
+     - The number of partial renders is compared with the heap rule only
+       where every triangle has one tile entry.
+   * - Exhaustion in the middle of one triangle's tiles
+     - Partial render
+     - ``review_dr7``, ``review_dr7_apex``
+     - The binner's beat boundaries are not specified, so only a spread of
+       split positions is required.
+   * - A reload is issued only after the spill is acknowledged
+     - Partial render
+     - Every case with partial renders (read check of the memory model)
+     -
+   * - Edge functions, top-left rule, sample pattern and coverage, also at
+       tile corners, borders and the 8191 edge
+     - Edge functions, Sample pattern, Coverage
+     - ``degenerate``, ``borders``, ``directed_edge_samples``,
+       ``random_edges``, every case (shader model coverage check)
+     -
+   * - Shared edges cover every sample exactly once
+     - Edge functions
+     - ``mesh`` (additive blend over a jittered grid and fans at a tile
+       corner)
+     -
+   * - Depth plane and stored depth and stencil
+     - Depth plane, Depth and stencil
+     - ``depth_stencil``, ``borders``, ``overdraw``, ``late_shader``,
+       ``exhaustion``, ``store_ds_empty``, ``random``
+     -
+   * - Early and late test, demotion, shader depth and discard
+     - Early and late test
+     - ``late_shader``, ``order_late_behind_early``, ``order_demotion``,
+       ``order_mixed_block``, ``order_discard_first``, ``review_dr5``,
+       ``review_dr18``
+     -
+   * - Coarse per-block depth reject never removes a visible sample
+     - Depth and stencil
+     - ``review_dr5``, ``review_dr6``, ``review_dr17``, ``review_dr21``
+     - Which blocks are rejected is not specified. The counter is checked
+       only at 0, in frames with no depth test other than ALWAYS.
+   * - Depth tests and blends of each pixel in submission order under any
+       return order
+     - Ordering and shared resources
+     - ``order_forward``, ``order_chain``, ``order_discard_first``,
+       ``order_mixed_block``, ``order_claim_wait``, ``order_race``,
+       ``review_dr4``
+     -
+   * - Request fields, early and raster coverage, and a request for every
+       quad with a passing sample
+     - Shader interface, Early and late test
+     - ``rule_request_coverage``, every case (tag, lane, even position,
+       coverage inside the triangle, state ID against the record)
+     - A late-state quad whose samples all fail may be left out.
+   * - Stray and wrong-lane responses are ignored and flagged, and the depth
+       and discard fields are used only when enabled
+     - Shader interface
+     - ``shader_stray``, ``shader_errors``, ``rule_shader_ignored_discard``,
+       every case with a depth test (depth field always filled)
+     - ``shader_errors`` applies to the large build only, which has two
+       lanes.
+   * - Blend equations, factors, conversions and reserved codes on RGBA8 and
+       RGB10A2, and write masks
+     - Blend and resolve
+     - ``blend_rgba8``, ``blend_rgb10a2``, ``rule_blend_reserved``,
+       ``write_masks``, ``random``
+     -
+   * - Box resolve of every pixel
+     - Resolve
+     - Every case
+     -
+   * - Every pixel of the target written exactly once, WSTRB low outside
+       it, bursts inside one tile row, no row below the target, whole-row
+       bursts for tiles without work
+     - Resolve
+     - ``rule_surface_traffic``
+     - A row that crosses a 4 KiB boundary is accepted as two bursts split
+       there. A resolved row's beats that hold no pixel of the target are
+       not checked, because the specification says "usually".
+   * - Tiles without work are cleared, and the surfaces are written only as
+       specified (no spill without a partial render, no depth-stencil
+       without STORE_DS or a partial render)
+     - Passes, Partial render
+     - ``empty``, ``store_ds_empty``, ``review_dr20``, ``review_dr24``,
+       ``rule_surface_traffic``
+     -
+   * - AXI bursts, IDs, outstanding limits, RREADY and BREADY, write data
+       order, no two writes to one byte, no read of bytes being written
+     - AXI4 usage, Ordering and shared resources
+     - Every case (memory model)
+     - Reaching 64 reads or 32 writes is not checked. Reads of the list
+       manager are exempt from the read check, a known issue.
+   * - Each client reads only its own tables or surfaces, and writes only
+       its own
+     - AXI4 usage
+     - ``rule_surface_traffic`` (reads), every case (writes)
+     -
+   * - Error responses and their outcomes
+     - AXI4 usage, Headers
+     - ``axi_errors``, ``axi_error_clients``, ``rule_axi_list_read``,
+       ``rule_axi_reload``, ``rule_axi_header_write``, ``review_dr8``,
+       ``review_dr22``
+     - The image is compared only where the outcome is fixed, a known
+       issue.
+   * - Register map, reset values, unnamed bits, staging kept across pushes,
+       ID and VERSION
+     - Registers, Identification
+     - ``registers``, ``rule_reset_registers``, ``rule_reset_states``,
+       ``rule_register_bits``, ``rule_apb_access``
+     -
+   * - PSLVERR cases, PSTRB, PPROT and wait states
+     - APB access
+     - ``rule_apb_access``, ``apb_errors``, ``directed_apb_unaligned``,
+       ``rule_register_bits``, ``rule_status_phases``, ``rule_irq_events``,
+       ``rule_counter_freeze``
+     -
+   * - Descriptor validity, refused pushes, a queue of four frames captured
+       at push
+     - Registers, Frame flow
+     - ``apb_errors``, ``registers``, ``rule_apb_access``, ``two_frames``,
+       ``review_dr19``, ``rule_register_bits``
+     -
+   * - Frames strictly one after the other, and the stream accepted only in
+       binning
+     - Frame flow, Triangle stream
+     - ``rule_status_irq`` (bus), ``rule_stream_phases`` (stream)
+     - The stream rule is checked before each push, for 128 clocks of load
+       and heap reset, and while writeback transfers are outstanding.
+   * - STATUS fields, phase order and PARTIAL
+     - Status
+     - ``rule_status_phases``, ``rule_status_irq``
+     - Reads are a few clocks apart, so phase 0 between queued frames is
+       bounded by one read, not one clock.
+   * - Interrupt and error bits, FRAME_DONE with FRAMES_DONE and
+       QUEUE_LEVEL, done after the last write response
+     - Interrupts and errors, Frame flow
+     - ``rule_irq_events``, ``rule_status_irq``, ``registers``,
+       ``malformed``, ``axi_error_clients``
+     - A skew of a few clocks between the three registers, and an event in
+       the clock of its clearing write, are not seen at the ports.
+   * - Counter values
+     - Performance counters
+     - ``counters``, ``rule_counter_control``, ``rule_cull_faces``,
+       ``malformed``, ``rule_counter_freeze``, ``rule_pass_counters``,
+       ``rule_pass_counts``
+     - Quad counts are exact only without late states and depth tests other
+       than ALWAYS. Tiles rendered and partial renders are exact only with
+       one tile entry per triangle, and bounded otherwise. Clocks with a
+       frame active are bounded.
+   * - Counter clear and freeze, and the capture register
+     - Performance counters
+     - ``rule_counter_control``, ``rule_counter_freeze``,
+       ``rule_apb_access``
+     - The capture register is checked only at 0, a known issue.
+   * - Malformed triangles, culling and the sample box
+     - Triangle numbering and malformed triangles, Orientation, culling and
+       the sample box
+     - ``malformed``, ``degenerate``, ``rule_cull_faces``, ``counters``
+     -
+   * - Stream beats, TUSER beats with any data, TLAST and the empty packet
+     - Triangle stream
+     - ``empty``, ``random``, ``random_large``
+     -
+   * - Outputs low in reset, accesses in the first clock after it, and a
+       reset in mid-frame during binning, shading, writeback or reloads
+     - Clock and reset
+     - Every reset (harness check), ``reset`` (seeds 0 to 3),
+       ``rule_reset_registers``, ``rule_reset_states``, ``rule_reset_push``,
+       ``review_dr25``
+     -
+   * - A reset abandons the active frame and every queued frame
+     - Clock and reset
+     - ``rule_reset_queue``
+     -
+   * - Maximum render target
+     - Builds
+     - ``random_edges``, ``random_large``, ``degenerate``
+     - One dimension at the maximum only, a known issue.
+   * - Quads per clock, tile gap and empty entries against their targets
+     - (requirements)
+     - ``throughput``, ``tile_gap``, ``empty_entries`` of ``measure.list``
+     - A missed target fails ``make measure``.
+
+Some requirements are not checked by a top-level case. The binner's rate of
+one triangle per clock is measured at the binner's ports by
+``test-binner``, because the AXI write port bounds the top-level rate.
+Timing at 425 MHz is checked by synthesis and layout. The capture register
+holds 0 in every run, because no counter passes 2^32, and FRAMES_DONE is
+not run to its wrap.
