@@ -609,8 +609,9 @@ the tile. A row usually leaves as one burst, clipped to the last beat that
 holds a pixel inside the render target, and may leave as several shorter
 bursts. Every pixel of the tile inside the render target is written exactly
 once, and WSTRB is low for pixels outside it. A clear-only tile is written
-one whole tile row per burst, with WSTRB low outside the render target. Rows
-of a tile below the render target are not written.
+one whole tile row per burst, with WSTRB low outside the render target. A
+row that crosses a 4 KiB boundary is written as two bursts split at the
+boundary. Rows of a tile below the render target are not written.
 
 Frames and passes
 =================

@@ -382,8 +382,7 @@ and the decoded lists of a frame that fits in one pass.
        bursts for tiles without work
      - Resolve
      - ``rule_surface_traffic``
-     - A row that crosses a 4 KiB boundary is accepted as two bursts split
-       there. A resolved row's beats that hold no pixel of the target are
+     - A resolved row's beats that hold no pixel of the target are
        not checked, because the specification says "usually".
    * - Tiles without work are cleared, and the surfaces are written only as
        specified (no spill without a partial render, no depth-stencil

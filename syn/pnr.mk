@@ -83,7 +83,7 @@ PNR_TABLE_hy_depth_stencil_issue          := hy_depth_stencil_issue large LANE_C
 PNR_TABLE_hy_depth_stencil_early          := hy_depth_stencil_early large LANE_COUNT=1 QUEUE_DEPTH=2
 PNR_TABLE_hy_depth_stencil_late           := hy_depth_stencil_late large LANE_COUNT=1
 PNR_TABLE_hy_depth_stencil_bounds         := hy_depth_stencil_bounds large BUFFERS=1
-PNR_TABLE_hy_depth_stencil_mem            := hy_depth_stencil_mem large WR_N=5
+PNR_TABLE_hy_depth_stencil_mem            := hy_depth_stencil_mem large WR_N=5 BUFFERS=1 LANE_COUNT=1
 
 # Unit top-level logic
 PNR_TABLE_hy_setup_flags                := hy_setup_flags large

@@ -251,14 +251,14 @@ describes the flow, the runs and their commits.
 | `hy_tile_scheduler_small` | whole unit, 16 records in flight (32) | RECORDS=16 (small build) | 36,259 | not run | 18 | - | - | - | - | - | - |
 | `hy_control` | whole unit, 8 render states (64) | RENDER_STATES=8 | 38,574 | not run | 1 | - | - | - | - | - | - |
 | `hy_control_small` | whole unit, 8 render states (64) | RENDER_STATES=8 (small build) | 40,691 | not run | 1 | - | - | - | - | - | - |
-| `hy_resolve_writeback_walk` | resolve walk, landing queues of 1 (8) | LAND=1 | 27,852 | not run | 0 | - | - | - | - | - | - |
-| `hy_resolve_writeback_buf` | writeback buffer control, beat queue of 2 (8) | BEAT_FIFO=2 | 27,744 | not run | 0 | - | - | - | - | - | - |
+| `hy_resolve_writeback_walk` | resolve walk, landing queues of 1 (8) | LAND=1 | 24,472 | not run | 0 | - | - | - | - | - | - |
+| `hy_resolve_writeback_buf` | writeback buffer control, beat queue of 2 (8) | BEAT_FIFO=2 | 29,525 | not run | 0 | - | - | - | - | - | - |
 | `hy_resolve_writeback_bank` | one of the 8 (small 4) writeback banks, full size | WIDTH=128 DEPTH=32 | 22,752 | 22,816 | 0 | 3200.4 / 0.0 | 45.6 % | +747.3 / +69.9 | +1216.5 / +29.1 | 0 | 0 |
 | `hy_resolve_writeback_reload` | reload, full size | - | 8,334 | 9,216 | 6 | 1189.3 / 612.9 | 40.4 % | +957.5 / +58.6 | +1314.2 / +12.9 | 0 | 0 |
 | `hy_resolve_writeback_wr` | AXI write port, full size | - | 5,481 | 6,822 | 0 | 770.9 / 0.0 | 42.1 % | +207.4 / +53.8 | +612.8 / +31.9 | 0 | 0 |
 | `hy_resolve_writeback_fill` | clear fill, full size | - | 3,043 | 3,115 | 0 | 396.0 / 0.0 | 41.6 % | +967.3 / +54.9 | +1332.1 / +32.2 | 0 | 0 |
 | `hy_resolve_writeback_walk_small` | resolve walk, landing queues of 1 (8) | LAND=1 (small build) | 21,254 | not run | 0 | - | - | - | - | - | - |
-| `hy_resolve_writeback_buf_small` | writeback buffer control, full size | small build | 29,178 | not run | 0 | - | - | - | - | - | - |
+| `hy_resolve_writeback_buf_small` | writeback buffer control, full size | small build | 33,641 | not run | 0 | - | - | - | - | - | - |
 | `hy_resolve_writeback_reload_small` | reload, full size | small build | 27,425 | not run | 0 | - | - | - | - | - | - |
 | `hy_resolve_writeback_wr_small` | AXI write port, full size | small build | 4,401 | 5,236 | 0 | 627.9 / 0.0 | 49.1 % | +346.3 / +47.9 | +672.6 / +30.8 | 0 | 0 |
 | `hy_resolve_writeback_fill_small` | clear fill, full size | small build | 3,228 | 3,240 | 0 | 408.2 / 0.0 | 40.5 % | +1049.7 / +59.1 | +1371.9 / +31.0 | 0 | 0 |
@@ -290,9 +290,9 @@ describes the flow, the runs and their commits.
 | `hy_setup_out` | plane and edge step multipliers, clip, output skid | - | 29,100 | not run | 0 | - | - | - | - | - | - |
 | `hy_setup_mul_48x26` | one 48 x 26 multiplier | A_W=48 B_W=26 | 9,245 | 9,676 | 0 | 1167.1 / 0.0 | 45.2 % | +216.2 / +93.1 | +975.2 / +29.3 | 0 | 0 |
 | `hy_setup_mul_25x22` | one 25 x 22 multiplier | A_W=25 B_W=22 | 4,244 | 4,538 | 0 | 544.1 / 0.0 | 44.7 % | +411.0 / +91.1 | +1085.9 / +27.4 | 0 | 0 |
-| `hy_raster_walk` | block walk, full size | - | 24,570 | not run | 0 | - | - | - | - | - | - |
+| `hy_raster_walk` | block walk, full size | - | 24,570 | 26,812 | 0 | 3128.1 / 0.0 | 46.7 % | +55.9 / +59.2 | +546.1 / +25.5 | 0 | 0 |
 | `hy_raster_slots` | triangle slots, 4 slots | SLOTS=4 | 19,154 | 21,107 | 0 | 2535.9 / 0.0 | 47.9 % | +280.7 / +62.3 | +569.5 / +38.7 | 0 | 0 |
-| `hy_raster_soff` | sample offsets, full size | - | 20,627 | not run | 0 | - | - | - | - | - | - |
+| `hy_raster_soff` | sample offsets, full size | - | 20,627 | 22,113 | 0 | 2888.6 / 0.0 | 46.4 % | +201.1 / +85.6 | +984.7 / +25.4 | 0 | 0 |
 | `hy_raster_eval` | evaluator, 2 quad lanes | QUADS=2 | 27,150 | not run | 0 | - | - | - | - | - | - |
 | `hy_raster_lane` | one quad lane of the evaluator | - | 9,701 | 11,927 | 0 | 1336.5 / 0.0 | 38.7 % | +485.2 / +77.3 | +1100.7 / +30.3 | 0 | 0 |
 | `hy_raster_issue` | issue stage, 1 sample depth lane | DEPTHS=1 | 36,467 | not run | 0 | - | - | - | - | - | - |
@@ -303,10 +303,10 @@ describes the flow, the runs and their commits.
 | `hy_blend_mem` | tile buffers, 1 buffer and 1 lane (2 and 2) | BUFFERS=1 LANE_COUNT=1 | 30,198 | not run | 32 | - | - | - | - | - | - |
 | `hy_blend_mem_small` | tile buffers, full size | small build | 28,260 | not run | 32 | - | - | - | - | - | - |
 | `hy_depth_stencil_issue` | issue, 1 lane, 1 buffer, 8 render states (2, 2, 64) | LANE_COUNT=1 BUFFERS=1 RENDER_STATES=8 | 13,669 | 17,555 | 0 | 2211.4 / 0.0 | 30.7 % | +187.7 / +61.6 | +598.7 / +30.3 | 0 | 0 |
-| `hy_depth_stencil_early` | early test pipeline, 1 lane, 1 buffer, queue of 2 | LANE_COUNT=1 BUFFERS=1 QUEUE_DEPTH=2 | 35,247 | not run | 0 | - | - | - | - | - | - |
-| `hy_depth_stencil_late` | late test pipeline, 1 lane, 1 buffer | LANE_COUNT=1 BUFFERS=1 | 33,942 | not run | 0 | - | - | - | - | - | - |
+| `hy_depth_stencil_early` | early test pipeline, 1 lane, queue of 2 | LANE_COUNT=1 QUEUE_DEPTH=2 | 32,282 | not run | 0 | - | - | - | - | - | - |
+| `hy_depth_stencil_late` | late test pipeline, 1 lane | LANE_COUNT=1 | 29,075 | not run | 0 | - | - | - | - | - | - |
 | `hy_depth_stencil_bounds` | coarse bounds, 1 buffer | BUFFERS=1 | 31,861 | not run | 0 | - | - | - | - | - | - |
-| `hy_depth_stencil_mem` | tile buffer RAMs, full size | WR_N=5 | 34,219 | not run | 64 | - | - | - | - | - | - |
+| `hy_depth_stencil_mem` | tile buffers and word select, 1 buffer, 1 lane (2, 2) | WR_N=5 BUFFERS=1 LANE_COUNT=1 | 24,386 | not run | 32 | - | - | - | - | - | - |
 | `hy_setup_flags` | setup valid pipeline and flags, full size | - | 624 | 735 | 0 | 112.3 / 0.0 | 45.0 % | +563.2 / +49.5 | +783.7 / +28.3 | 0 | 0 |
 | `hy_setup_terms` | vertex differences and gradient terms, full size | - | 8,332 | 9,560 | 0 | 1125.2 / 0.0 | 49.2 % | +490.1 / +69.4 | +1113.6 / +26.0 | 0 | 0 |
 | `hy_setup_terms_small` | vertex differences and gradient terms, full size | small build | 8,140 | 9,370 | 0 | 1110.7 / 0.0 | 48.5 % | +435.2 / +67.8 | +1089.0 / +28.5 | 0 | 0 |
@@ -363,7 +363,7 @@ runs and reports without failing. Both lists are empty at present.
    so 32 outstanding row bursts carry at most 128 beats per 200 clocks, below
    what a tile needs.
 4. Timing with wires is known only for the blocks laid out so far (see
-   Layout), 40 of the 71. The full design is timed only before
+   Layout), 42 of the 71. The full design is timed only before
    placement, where the large build met 425 MHz by 14.9 ps in its last
    join. That path was shortened after it, and the quad ordering core
    alone now has +150.6 ps, but the joined design was not synthesized
@@ -372,8 +372,9 @@ runs and reports without failing. Both lists are empty at present.
    of a block.
    Several blocks carry wide bank ports, so their dies are set by their
    pins, and detailed routing of such a die needs memory for its area. The
-   depth-stencil early and late blocks carry about 5,500 port bits. The gate-level checks ran on the small build's netlist from
-   before the layout split.
+   depth-stencil tile buffer block carries 4,241 port bits and its early
+   and late pipelines about 3,700. The gate-level checks ran on the small
+   build's netlist from before the layout split.
 5. The binner's 256-bit triangle record is still registered in fourteen
    places, and `hy_blend` keeps a clear flag per pixel (2,048 in the large
    build) where one per quad was not tried.
@@ -394,7 +395,8 @@ runs and reports without failing. Both lists are empty at present.
    late-tested or coarse-rejected quads, and checks them against bounds
    otherwise. The tiles-rendered and partial-render counters are exact for
    frames in which every triangle has one tile entry (`rule_pass_counters`),
-   and are not checked in other multi-pass frames.
+   and are checked against bounds in other multi-pass frames
+   (`rule_pass_counts`).
 9. The largest random frames are at the maximum render target in one
    direction only (for example 8161x32). A full 8192x8192 frame takes over
    8 million clocks and is not run.
@@ -411,8 +413,9 @@ runs and reports without failing. Both lists are empty at present.
     the frame completes and the error bits. The image is compared with the
     model only for the errors whose outcome is fixed (a failed list-chunk
     read, reload or header write, and dropped writeback writes).
-13. The testbench does not detect a resolve write repeated with the same
-    value.
+13. Only `rule_surface_traffic` counts the color writes of every pixel.
+    The other cases compare the final image, so a resolve write repeated
+    with the same value is seen only in that case's frames.
 14. The HI capture register of the counters is checked only for its reset
     value, because no counter passes 2^32 in simulation, and reads are a few
     clocks apart, so a skew of a few clocks between the frame-done
