@@ -283,9 +283,9 @@ describes the flow, the runs and their commits.
 | `hy_binner_front` | stages 1 to 6 with their multipliers, full size | - | 38,164 | not run | 0 | - | - | - | - | - | - |
 | `hy_binner_window` | sample window test, full size | - | 33,466 | not run | 0 | - | - | - | - | - | - |
 | `hy_binner_desc` | tile descriptor stage, full size | - | 21,660 | 23,288 | 0 | 2799.1 / 0.0 | 46.2 % | +196.9 / +56.4 | +978.1 / +25.8 | 0 | 0 |
-| `hy_binner_walk` | tile walk, full size | - | 23,740 | not run | 0 | - | - | - | - | - | - |
+| `hy_binner_walk` | tile walk, full size | - | 23,740 | 25,228 | 0 | 3389.2 / 0.0 | 47.1 % | +397.3 / +40.7 | +721.5 / +32.0 | 0 | 0 |
 | `hy_binner_emit` | entry emitter, full size | - | 1,188 | 1,934 | 0 | 241.0 / 0.0 | 55.5 % | +657.4 / +55.4 | +816.8 / +27.8 | 0 | 0 |
-| `hy_setup_carry` | work item delay line, full size | - | 25,329 | not run | 0 | - | - | - | - | - | - |
+| `hy_setup_carry` | work item delay line, full size | - | 25,329 | 26,218 | 0 | 4434.3 / 0.0 | 46.3 % | +669.0 / +63.5 | +1184.6 / +24.1 | 0 | 0 |
 | `hy_setup_recip` | reciprocal with its 22x22, 25x25 and 25x26 multipliers | - | 30,393 | not run | 0 | - | - | - | - | - | - |
 | `hy_setup_out` | plane and edge step multipliers, clip, output skid | - | 29,100 | not run | 0 | - | - | - | - | - | - |
 | `hy_setup_mul_48x26` | one 48 x 26 multiplier | A_W=48 B_W=26 | 9,245 | 9,676 | 0 | 1167.1 / 0.0 | 45.2 % | +216.2 / +93.1 | +975.2 / +29.3 | 0 | 0 |
@@ -303,7 +303,7 @@ describes the flow, the runs and their commits.
 | `hy_blend_mem` | tile buffers, 1 buffer and 1 lane (2 and 2) | BUFFERS=1 LANE_COUNT=1 | 30,198 | not run | 32 | - | - | - | - | - | - |
 | `hy_blend_mem_small` | tile buffers, full size | small build | 28,260 | not run | 32 | - | - | - | - | - | - |
 | `hy_depth_stencil_issue` | issue, 1 lane, 1 buffer, 8 render states (2, 2, 64) | LANE_COUNT=1 BUFFERS=1 RENDER_STATES=8 | 13,669 | 17,555 | 0 | 2211.4 / 0.0 | 30.7 % | +187.7 / +61.6 | +598.7 / +30.3 | 0 | 0 |
-| `hy_depth_stencil_early` | early test pipeline, 1 lane, queue of 2 | LANE_COUNT=1 QUEUE_DEPTH=2 | 32,282 | not run | 0 | - | - | - | - | - | - |
+| `hy_depth_stencil_early` | early test pipeline, 1 lane, queue of 2 | LANE_COUNT=1 QUEUE_DEPTH=2 | 32,282 | 34,837 | 0 | 4561.4 / 0.0 | 47.7 % | +337.4 / +58.3 | +1087.8 / +27.8 | 0 | 0 |
 | `hy_depth_stencil_late` | late test pipeline, 1 lane | LANE_COUNT=1 | 29,075 | not run | 0 | - | - | - | - | - | - |
 | `hy_depth_stencil_bounds` | coarse bounds, 1 buffer | BUFFERS=1 | 31,861 | not run | 0 | - | - | - | - | - | - |
 | `hy_depth_stencil_mem` | tile buffers and word select, 1 buffer, 1 lane (2, 2) | WR_N=5 BUFFERS=1 LANE_COUNT=1 | 24,386 | not run | 32 | - | - | - | - | - | - |
@@ -363,7 +363,7 @@ runs and reports without failing. Both lists are empty at present.
    so 32 outstanding row bursts carry at most 128 beats per 200 clocks, below
    what a tile needs.
 4. Timing with wires is known only for the blocks laid out so far (see
-   Layout), 42 of the 71. The full design is timed only before
+   Layout), 45 of the 71. The full design is timed only before
    placement, where the large build met 425 MHz by 14.9 ps in its last
    join. That path was shortened after it, and the quad ordering core
    alone now has +150.6 ps, but the joined design was not synthesized
