@@ -64,19 +64,29 @@ module hy_control_stage
   logic     [STAGE_REGS-1:0][31:0] stage_r;
   logic                            desc_ok_r;
   hy_desc_t                        desc;
-  logic     [          31:0]       write_mask;
+  logic     [STAGE_REGS-1:0][31:0] write_mask;
 
   // ==========================================================================
   // Registers
   // ==========================================================================
 
-  assign write_mask = i_strb_mask & STAGE_MASK[i_index];
+  // Masks are applied per register, so that the bits outside a mask are
+  // constant zero and synthesis removes their flops
+  always_comb begin
+    for (int k = 0; k < STAGE_REGS; k++) begin
+      write_mask[k] = i_strb_mask & STAGE_MASK[k];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stage_r <= '0;
     end else if (i_wr) begin
-      stage_r[i_index] <= (stage_r[i_index] & ~write_mask) | (i_wdata & write_mask);
+      for (int k = 0; k < STAGE_REGS; k++) begin
+        if (i_index == 5'(k)) begin
+          stage_r[k] <= (stage_r[k] & ~write_mask[k]) | (i_wdata & write_mask[k]);
+        end
+      end
     end
   end
 
