@@ -40,6 +40,12 @@ module hy_control_queue
   localparam int SLOT_ROWS = SLOTS * RENDER_STATES;
   localparam int SLOT_ROW_W = $clog2(SLOT_ROWS);
 
+  // The staging RAM keeps a row for every state ID at any RENDER_STATES. A
+  // layout block with fewer states then keeps the macro of the full unit
+  // instead of an array of flops. Rows past RENDER_STATES are never addressed.
+  localparam int STAGE_ROWS = STATES;
+  localparam int STAGE_ROW_W = $clog2(STAGE_ROWS);
+
   // ==========================================================================
   // Render state word decode
   // ==========================================================================
@@ -161,12 +167,12 @@ module hy_control_queue
 
   hy_ram_1rw #(
       .WIDTH(ROW_W),
-      .DEPTH(RENDER_STATES)
+      .DEPTH(STAGE_ROWS)
   ) u_stage_ram (
       .i_clk    (i_clk),
       .i_en     (stage_en),
       .i_we     (stage_we),
-      .i_addr   (stage_addr),
+      .i_addr   (STAGE_ROW_W'(stage_addr)),
       .i_wr_data(stage_wr_row),
       .o_rd_data(stage_rd_row)
   );
