@@ -249,8 +249,8 @@ describes the flow, the runs and their commits.
 | `hy_axi_arbiter_small` | whole unit | small build | 3,272 | 4,755 | 0 | 555.7 / 0.0 | 35.1 % | +567.3 / +49.1 | +764.2 / +28.0 | 0 | 0 |
 | `hy_tile_scheduler` | whole unit, 16 records in flight (32) | RECORDS=16 | 38,492 | 43,387 | 26 | 5703.1 / 4085.8 | 43.7 % | +302.5 / +45.5 | +849.9 / +18.7 | 0 | 0 |
 | `hy_tile_scheduler_small` | whole unit, 16 records in flight (32) | RECORDS=16 (small build) | 36,259 | not run | 18 | - | - | - | - | - | - |
-| `hy_control` | whole unit, 8 render states (64) | RENDER_STATES=8 | 38,574 | not run | 1 | - | - | - | - | - | - |
-| `hy_control_small` | whole unit, 8 render states (64) | RENDER_STATES=8 (small build) | 40,691 | not run | 1 | - | - | - | - | - | - |
+| `hy_control` | whole unit, 8 render states (64) | RENDER_STATES=8 | 28,527 | not run | 2 | - | - | - | - | - | - |
+| `hy_control_small` | whole unit, 8 render states (64) | RENDER_STATES=8 (small build) | 30,549 | not run | 2 | - | - | - | - | - | - |
 | `hy_resolve_writeback_walk` | resolve walk, landing queues of 1 (8) | LAND=1 | 24,472 | not run | 0 | - | - | - | - | - | - |
 | `hy_resolve_writeback_buf` | writeback buffer control, beat queue of 2 (8) | BEAT_FIFO=2 | 29,525 | not run | 0 | - | - | - | - | - | - |
 | `hy_resolve_writeback_bank` | one of the 8 (small 4) writeback banks, full size | WIDTH=128 DEPTH=32 | 22,752 | 22,816 | 0 | 3200.4 / 0.0 | 45.6 % | +747.3 / +69.9 | +1216.5 / +29.1 | 0 | 0 |
@@ -368,8 +368,6 @@ runs and reports without failing. Both lists are empty at present.
    join. That path was shortened after it, and the quad ordering core
    alone now has +150.6 ps, but the joined design was not synthesized
    again.
-   `hy_control_small` is 40,691 cells before layout, just above the 40,000
-   of a block.
    Several blocks carry wide bank ports, so their dies are set by their
    pins, and detailed routing of such a die needs memory for its area. The
    depth-stencil tile buffer block carries 4,241 port bits and its early
