@@ -257,7 +257,7 @@ describes the flow, the runs and their commits.
 | `hy_resolve_writeback_reload` | reload, full size | - | 8,334 | 9,216 | 6 | 1189.3 / 612.9 | 40.4 % | +957.5 / +58.6 | +1314.2 / +12.9 | 0 | 0 |
 | `hy_resolve_writeback_wr` | AXI write port, full size | - | 5,481 | 6,822 | 0 | 770.9 / 0.0 | 42.1 % | +207.4 / +53.8 | +612.8 / +31.9 | 0 | 0 |
 | `hy_resolve_writeback_fill` | clear fill, full size | - | 3,043 | 3,115 | 0 | 396.0 / 0.0 | 41.6 % | +967.3 / +54.9 | +1332.1 / +32.2 | 0 | 0 |
-| `hy_resolve_writeback_walk_small` | resolve walk, landing queues of 1 (8) | LAND=1 (small build) | 21,254 | not run | 0 | - | - | - | - | - | - |
+| `hy_resolve_writeback_walk_small` | resolve walk, landing queues of 1 (8) | LAND=1 (small build) | 16,258 | 17,970 | 0 | 2657.8 / 0.0 | 47.4 % | +751.7 / +52.7 | +868.6 / +24.1 | 0 | 0 |
 | `hy_resolve_writeback_buf_small` | writeback buffer control, full size | small build | 33,641 | not run | 0 | - | - | - | - | - | - |
 | `hy_resolve_writeback_reload_small` | reload, full size | small build | 27,425 | not run | 0 | - | - | - | - | - | - |
 | `hy_resolve_writeback_wr_small` | AXI write port, full size | small build | 4,401 | 5,236 | 0 | 627.9 / 0.0 | 49.1 % | +346.3 / +47.9 | +672.6 / +30.8 | 0 | 0 |
@@ -306,7 +306,7 @@ describes the flow, the runs and their commits.
 | `hy_depth_stencil_early` | early test pipeline, 1 lane, queue of 2 | LANE_COUNT=1 QUEUE_DEPTH=2 | 32,282 | 34,837 | 0 | 4561.4 / 0.0 | 47.7 % | +337.4 / +58.3 | +1087.8 / +27.8 | 0 | 0 |
 | `hy_depth_stencil_late` | late test pipeline, 1 lane | LANE_COUNT=1 | 29,075 | not run | 0 | - | - | - | - | - | - |
 | `hy_depth_stencil_bounds` | coarse bounds, 1 buffer | BUFFERS=1 | 31,861 | not run | 0 | - | - | - | - | - | - |
-| `hy_depth_stencil_mem` | tile buffers and word select, 1 buffer, 1 lane (2, 2) | WR_N=5 BUFFERS=1 LANE_COUNT=1 | 24,386 | not run | 32 | - | - | - | - | - | - |
+| `hy_depth_stencil_mem` | tile buffers and word select, 1 buffer, 1 lane (2, 2) | WR_N=5 BUFFERS=1 LANE_COUNT=1 | 24,386 | failed in clock tree step | 32 | - | - | - | - | - | - |
 | `hy_setup_flags` | setup valid pipeline and flags, full size | - | 624 | 735 | 0 | 112.3 / 0.0 | 45.0 % | +563.2 / +49.5 | +783.7 / +28.3 | 0 | 0 |
 | `hy_setup_terms` | vertex differences and gradient terms, full size | - | 8,332 | 9,560 | 0 | 1125.2 / 0.0 | 49.2 % | +490.1 / +69.4 | +1113.6 / +26.0 | 0 | 0 |
 | `hy_setup_terms_small` | vertex differences and gradient terms, full size | small build | 8,140 | 9,370 | 0 | 1110.7 / 0.0 | 48.5 % | +435.2 / +67.8 | +1089.0 / +28.5 | 0 | 0 |
@@ -363,7 +363,7 @@ runs and reports without failing. Both lists are empty at present.
    so 32 outstanding row bursts carry at most 128 beats per 200 clocks, below
    what a tile needs.
 4. Timing with wires is known only for the blocks laid out so far (see
-   Layout), 45 of the 71. The full design is timed only before
+   Layout), 46 of the 71. The full design is timed only before
    placement, where the large build met 425 MHz by 14.9 ps in its last
    join. That path was shortened after it, and the quad ordering core
    alone now has +150.6 ps, but the joined design was not synthesized
