@@ -418,3 +418,10 @@ runs and reports without failing. Both lists are empty at present.
     value, because no counter passes 2^32 in simulation, and reads are a few
     clocks apart, so a skew of a few clocks between the frame-done
     registers, or a phase 0 longer than one clock, would not be seen.
+15. In a copy of the RTL, a depth-stencil tile buffer block that sampled
+    the clear flags one clock late was caught only by that block's own
+    read-word assertion. Built without assertions it passed nine top-level
+    cases, because the pipelines forward their own writes over the stale
+    word. Two other faults on the same select (the flag inverted, or taken
+    from the side reader) were caught by the same assertion and were not
+    tried without assertions.
