@@ -104,6 +104,14 @@ PNR_UTIL_hy_raster_lane              := 35
 PNR_UTIL_hy_list_manager_queue       := 35
 PNR_UTIL_hy_list_manager_queue_small := 35
 
+# Clock tree arguments of a block whose macros would otherwise share leaf
+# buffers. With four macro clock pins on a leaf, the wire to them put the
+# macros' clock about 165 ps behind the flops' at the fast corner, which left
+# more hold violations at the macro inputs than repair may buffer. Clusters
+# of two sinks give each macro (its read and write clock pins) its own leaf.
+PNR_CTS_hy_depth_stencil_mem := -sink_clustering_enable -repair_clock_nets \
+  -macro_clustering_size 2 -macro_clustering_max_diameter 5
+
 PNR_BLOCKS := $(sort $(patsubst PNR_TABLE_%,%,$(filter PNR_TABLE_%,$(.VARIABLES))))
 
 # A block that is not named takes PNR_MODULE, PNR_BUILD and PNR_PARAMS
@@ -113,11 +121,12 @@ pnr_build  = $(word 2,$(pnr_entry))
 pnr_params = $(subst =, ,$(wordlist 3,$(words $(pnr_entry)),$(pnr_entry)))
 pnr_out    = $(PNR_DIR)/$(PNR_BLOCK)
 pnr_util   = $(or $(PNR_UTIL),$(PNR_UTIL_$(PNR_BLOCK)))
+pnr_cts    = $(strip $(PNR_CTS_$(PNR_BLOCK)))
 
 # The flow of synth.mk with this block's parameters and utilization. Synthesis
 # runs on one core, as in synth.mk, and the layout steps on PNR_CORES.
 pnr_flow   = $(call SYN_FLOW,$(pnr_module),$(pnr_build),$(pnr_out),HY_PARAMS="$(pnr_params)" \
-  $(if $(pnr_util),HY_UTIL=$(pnr_util)) NUM_CORES=$(1)) $(2)
+  $(if $(pnr_util),HY_UTIL=$(pnr_util)) $(if $(pnr_cts),CTS_ARGS="$(pnr_cts)") NUM_CORES=$(1)) $(2)
 
 .PHONY: pnr pnr-report pnr-blocks lint-blocks
 
