@@ -102,9 +102,9 @@ The same stages run one after another with
 File lists are `rtl/hy_large.f` and `rtl/hy_small.f`. `.ci/run` runs the
 same stages on a clean clone as one parallel make (`make -j -k ci`), in which
 builds, cases, proofs and mutant rows share the job count and the longest
-cases start first. At commit 683455e, on an 8-core machine with an empty
-HOME, while two layout runs held two cores each for part of the time, it
-passed in 24.5 minutes of wall time.
+cases start first. At commit 303358e, on an 8-core machine with an empty
+HOME, while two layout runs held three cores each for part of the time, it
+passed in 22.8 minutes of wall time.
 
 ## Measured results
 
