@@ -251,7 +251,7 @@ describes the flow, the runs and their commits.
 | `hy_tile_scheduler_small` | whole unit, 16 records in flight (32) | RECORDS=16 (small build) | 36,259 | not run | 18 | - | - | - | - | - | - |
 | `hy_control` | whole unit, 8 render states (64) | RENDER_STATES=8 | 28,527 | not run | 2 | - | - | - | - | - | - |
 | `hy_control_small` | whole unit, 8 render states (64) | RENDER_STATES=8 (small build) | 30,549 | not run | 2 | - | - | - | - | - | - |
-| `hy_resolve_writeback_walk` | resolve walk, landing queues of 1 (8) | LAND=1 | 24,472 | not run | 0 | - | - | - | - | - | - |
+| `hy_resolve_writeback_walk` | resolve walk, landing queues of 1 (8) | LAND=1 | 24,472 | 27,043 | 0 | 4036.9 / 0.0 | 47.8 % | +533.5 / +48.0 | +757.0 / +27.8 | 0 | 0 |
 | `hy_resolve_writeback_buf` | writeback buffer control, beat queue of 2 (8) | BEAT_FIFO=2 | 29,525 | not run | 0 | - | - | - | - | - | - |
 | `hy_resolve_writeback_bank` | one of the 8 (small 4) writeback banks, full size | WIDTH=128 DEPTH=32 | 22,752 | 22,816 | 0 | 3200.4 / 0.0 | 45.6 % | +747.3 / +69.9 | +1216.5 / +29.1 | 0 | 0 |
 | `hy_resolve_writeback_reload` | reload, full size | - | 8,334 | 9,216 | 6 | 1189.3 / 612.9 | 40.4 % | +957.5 / +58.6 | +1314.2 / +12.9 | 0 | 0 |
@@ -363,7 +363,7 @@ runs and reports without failing. Both lists are empty at present.
    so 32 outstanding row bursts carry at most 128 beats per 200 clocks, below
    what a tile needs.
 4. Timing with wires is known only for the blocks laid out so far (see
-   Layout), 46 of the 71. The full design is timed only before
+   Layout), 47 of the 71. The full design is timed only before
    placement, where the large build met 425 MHz by 14.9 ps in its last
    join. That path was shortened after it, and the quad ordering core
    alone now has +150.6 ps, but the joined design was not synthesized
