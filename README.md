@@ -306,7 +306,7 @@ describes the flow, the runs and their commits.
 | `hy_depth_stencil_early` | early test pipeline, 1 lane, queue of 2 | LANE_COUNT=1 QUEUE_DEPTH=2 | 32,282 | 34,837 | 0 | 4561.4 / 0.0 | 47.7 % | +337.4 / +58.3 | +1087.8 / +27.8 | 0 | 0 |
 | `hy_depth_stencil_late` | late test pipeline, 1 lane | LANE_COUNT=1 | 29,075 | not run | 0 | - | - | - | - | - | - |
 | `hy_depth_stencil_bounds` | coarse bounds, 1 buffer | BUFFERS=1 | 31,861 | not run | 0 | - | - | - | - | - | - |
-| `hy_depth_stencil_mem` | tile buffers and word select, 1 buffer, 1 lane (2, 2) | WR_N=5 BUFFERS=1 LANE_COUNT=1 | 24,386 | failed in clock tree step | 32 | - | - | - | - | - | - |
+| `hy_depth_stencil_mem` | tile buffers and word select, 1 buffer, 1 lane (2, 2) | WR_N=5 BUFFERS=1 LANE_COUNT=1 | 24,386 | stopped in global routing | 32 | - | - | - | - | - | - |
 | `hy_setup_flags` | setup valid pipeline and flags, full size | - | 624 | 735 | 0 | 112.3 / 0.0 | 45.0 % | +563.2 / +49.5 | +783.7 / +28.3 | 0 | 0 |
 | `hy_setup_terms` | vertex differences and gradient terms, full size | - | 8,332 | 9,560 | 0 | 1125.2 / 0.0 | 49.2 % | +490.1 / +69.4 | +1113.6 / +26.0 | 0 | 0 |
 | `hy_setup_terms_small` | vertex differences and gradient terms, full size | small build | 8,140 | 9,370 | 0 | 1110.7 / 0.0 | 48.5 % | +435.2 / +67.8 | +1089.0 / +28.5 | 0 | 0 |
