@@ -48,8 +48,9 @@ within one clock after reset.
 A reset in the middle of a frame abandons the frame and everything queued.
 All registers return to their reset values, the frame queue is empty, and no
 AXI transaction of the block is outstanding afterwards only if the memory
-system is reset with the block, as AXI4 requires. Memory contents written
-before the reset are left as they are.
+system is reset with the block, as AXI4 requires. The shader cluster and the
+triangle source must be reset with the block, as the memory system is.
+Memory contents written before the reset are left as they are.
 
 Ports
 =====
@@ -105,7 +106,8 @@ The APB4 slave ports are ``i_apb_psel``, ``i_apb_penable``, ``i_apb_pwrite``,
 ``i_apb_paddr`` (16 bits), ``i_apb_pwdata`` (32), ``i_apb_pstrb`` (4),
 ``i_apb_pprot`` (3, ignored), ``o_apb_prdata`` (32), ``o_apb_pready`` and
 ``o_apb_pslverr``. ``o_irq`` is a level interrupt, high while any enabled bit
-of IRQ_STATUS is set.
+of IRQ_STATUS is set. A write to IRQ_ENABLE acts on ``o_irq`` from the clock in
+which PREADY is high.
 
 Triangle stream
 ===============
@@ -704,7 +706,8 @@ are high whenever the block is out of reset. Write data is sent in the order
 of the write addresses and never before its address. Partial writes use WSTRB.
 An SLVERR or DECERR response sets ERR_STATUS.AXI_READ or AXI_WRITE and the
 frame still completes: a failed list or record read ends that list, a failed
-reload behaves as a clear, and a failed write is dropped.
+reload read leaves the samples that it carried at CLEAR_COLOR or CLEAR_DS,
+and a failed write is dropped.
 
 Registers
 =========
@@ -941,28 +944,33 @@ Performance counters
 Every counter is 64 bits, as a LO word at the offset below and a HI word at
 offset + 4. The counters are given in the following table.
 
-======  ======================================================
+======  ====================================================================
 Offset  Counts
-======  ======================================================
+======  ====================================================================
 0x100   Clocks with a frame active (PHASE 1 to 5)
 0x108   Triangles received
 0x110   Triangles culled
 0x118   Triangles malformed
 0x120   Tile entries written
 0x128   Group entries written
-0x130   Tile work items whose triangle covered no sample
+0x130   Tile work items whose triangle covered no sample. A tile entry gives
+        one work item, and a group entry one for each tile of the group that
+        lies in the render target.
 0x138   Blocks rejected by the coarse depth test
-0x140   Quads rasterized
+0x140   Quads with a covered sample, those of blocks rejected by the coarse
+        depth test included
 0x148   Quads killed by the early test
 0x150   Quads issued to the shader
-0x158   Quads with a discarded pixel
-0x160   Quads retired
-0x168   Tiles rendered
+0x158   Shader responses with any discard bit set, of render states with
+        shader_may_discard
+0x160   Quads issued to the shader, counted as they retire
+0x168   Tiles rendered: every tile of the final pass, clear-only tiles
+        included, and every tile with work in a partial pass
 0x170   Partial renders
 0x178   AXI read beats
 0x180   AXI write beats
 0x188   Clocks with a shader request stalled
-======  ======================================================
+======  ====================================================================
 
 A LO read returns bits 31:0 of its counter and captures bits 63:32 into one
 capture register shared by all counters. A HI read returns that register, so
