@@ -184,14 +184,14 @@ bool report_empty_entries(TestContext& test, const std::string& name) {
 // Triangles with areas uniform over 64 to 512 square pixels and every vertex
 // inside the target, until their areas add up to the total. Three points
 // uniform in a unit square give the shape, and the square is then sized to
-// the area and placed uniformly inside the target. Shapes under 1/16 of
-// their square are drawn again, so that every square (at most 91 pixels)
-// fits the 96-pixel height of the small build's target.
+// the area and placed uniformly inside the target. A shape is drawn again
+// only when its square would not fit the target.
 void scatter_triangles(Random& random, hy_ref::Frame& frame, double total) {
-  const double   min_area = 64, max_area = 512, min_shape = 1.0 / 16;
+  const double   min_area = 64, max_area = 512;
   const double   width = frame.desc.width, height = frame.desc.height;
-  const uint32_t z      = 0x800000;
-  double         placed = 0;
+  const double   max_side = std::min(width, height);
+  const uint32_t z        = 0x800000;
+  double         placed   = 0;
   while (placed < total) {
     double area = min_area + random.real() * (max_area - min_area);
     double x[3], y[3], shape;
@@ -201,7 +201,7 @@ void scatter_triangles(Random& random, hy_ref::Frame& frame, double total) {
         y[vertex] = random.real();
       }
       shape = std::fabs((x[1] - x[0]) * (y[2] - y[0]) - (x[2] - x[0]) * (y[1] - y[0])) / 2;
-    } while (shape < min_shape);
+    } while (shape * max_side * max_side < area);
 
     double side = std::sqrt(area / shape);
     double left = random.real() * (width - side);
