@@ -4,6 +4,7 @@
 
 #include "tb_axi_mem.h"
 
+#include <algorithm>
 #include <cstring>
 
 namespace tb {
@@ -139,10 +140,7 @@ void AxiMemory::accept_read(const AxiPins& pins, uint64_t now) {
 
   reads_out_++;
   stats_.reads++;
-  if (reads_out_ > stats_.max_reads_out) stats_.max_reads_out = reads_out_;
-  if (reads_out_ > config_.max_reads) {
-    Log::error("axi", format("%d reads outstanding, limit %d", reads_out_, config_.max_reads));
-  }
+  stats_.reads_by_id[pins.arid & 15]++;
   if (trace) {
     Log::note("axi", format("AR id %u 0x%llx len %u", pins.arid,
                             static_cast<unsigned long long>(low), len));
@@ -219,11 +217,7 @@ void AxiMemory::accept_write_address(const AxiPins& pins) {
   writes_[write->serial] = write;
 
   stats_.writes++;
-  int outstanding = static_cast<int>(writes_.size());
-  if (outstanding > stats_.max_writes_out) stats_.max_writes_out = outstanding;
-  if (outstanding > config_.max_writes) {
-    Log::error("axi", format("%d writes outstanding, limit %d", outstanding, config_.max_writes));
-  }
+  stats_.writes_by_id[write->id & 15]++;
   if (trace) {
     Log::note("axi", format("AW id %u 0x%llx len %u", pins.awid,
                             static_cast<unsigned long long>(pins.awaddr), write->len));
@@ -314,6 +308,34 @@ void AxiMemory::finish_response(uint64_t now) {
 }
 
 // ============================================================================
+// Outstanding limits
+// ============================================================================
+
+// A read is outstanding from AR to its last R beat, and a write from AW to
+// B. A response and a new address in one clock leave the count unchanged, so
+// the counts are taken after every handshake of the clock.
+void AxiMemory::count_outstanding(bool read_issued, bool write_issued) {
+  int writes = static_cast<int>(writes_.size());
+  stats_.max_reads_out  = std::max(stats_.max_reads_out, reads_out_);
+  stats_.max_writes_out = std::max(stats_.max_writes_out, writes);
+  for (const auto& entry : reads_) {
+    int& peak = stats_.max_reads_by_id[entry.first & 15];
+    peak      = std::max(peak, static_cast<int>(entry.second.size()));
+  }
+  for (const auto& entry : writes_by_id_) {
+    int& peak = stats_.max_writes_by_id[entry.first & 15];
+    peak      = std::max(peak, static_cast<int>(entry.second.size()));
+  }
+
+  if (read_issued && reads_out_ > config_.max_reads) {
+    Log::error("axi", format("%d reads outstanding, limit %d", reads_out_, config_.max_reads));
+  }
+  if (write_issued && writes > config_.max_writes) {
+    Log::error("axi", format("%d writes outstanding, limit %d", writes, config_.max_writes));
+  }
+}
+
+// ============================================================================
 // Clock
 // ============================================================================
 
@@ -361,6 +383,7 @@ void AxiMemory::clock(AxiPins& pins, uint64_t now, bool active) {
   if (r) finish_read_beat();
   if (b) finish_response(now);
   if (ar || aw || w || r || b) stats_.last_progress = now;
+  count_outstanding(ar, aw);
 
   last_aw_stall_ = pins.awvalid && !pins.awready;
   last_w_stall_  = pins.wvalid && !pins.wready;

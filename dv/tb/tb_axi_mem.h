@@ -112,6 +112,10 @@ struct AxiStats {
   uint64_t writeback_beats = 0;
   int      max_reads_out  = 0;
   int      max_writes_out = 0;
+  uint64_t reads_by_id[16]      = {};
+  uint64_t writes_by_id[16]     = {};
+  int      max_reads_by_id[16]  = {};
+  int      max_writes_by_id[16] = {};
   uint64_t last_progress  = 0;
   uint64_t errors_read    = 0;
   uint64_t errors_write   = 0;
@@ -198,6 +202,7 @@ class AxiMemory {
   void accept_write_data(const AxiPins& pins, uint64_t now);
   void finish_read_beat();
   void finish_response(uint64_t now);
+  void count_outstanding(bool read_issued, bool write_issued);
   void drive_read(AxiPins& pins, uint64_t now);
   void drive_response(AxiPins& pins, uint64_t now);
   int  latency(int low, int high) { return static_cast<int>(random_.range(low, high)); }
