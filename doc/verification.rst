@@ -395,8 +395,29 @@ and the decoded lists of a frame that fits in one pass.
        order, no two writes to one byte, no read of bytes being written
      - AXI4 usage, Ordering and shared resources
      - Every case (memory model)
-     - Reaching 64 reads or 32 writes is not checked. Reads of the list
-       manager are exempt from the read check, a known issue.
+     - An address accepted in the clock of a response is counted after
+       that response. Reads of the list manager are exempt from the read
+       check, a known issue.
+   * - 32 writes outstanding where the traffic allows, with write responses
+       3,000 clocks after the last W beat
+     - (requirements), AXI4 usage, Resolve
+     - ``rule_axi_write_budget``
+     - Only the writeback of clear-only tiles is run.
+   * - 64 reads outstanding where the traffic allows, with read data 1,000
+       clocks after the address
+     - (requirements), AXI4 usage, Partial render
+     - ``rule_axi_read_budget``
+     - The specification does not say how many reads each client keeps in
+       flight or how it splits a reload, so the case offers list, record and
+       reload reads together, and whether they reach 64 depends on those
+       limits.
+   * - No client is starved while the scheduler and the writeback read
+       together, under reads and write responses of 100 to 400 clocks
+     - AXI4 usage, Partial render
+     - ``rule_axi_sharing``
+     - Starvation is seen only as a frame past its cycle budget. Only reads
+       compete, because the list manager writes while binning and the
+       writeback while rendering.
    * - Each client reads only its own tables or surfaces, and writes only
        its own
      - AXI4 usage

@@ -2015,6 +2015,141 @@ bool rule_counter_freeze(TestContext& test) {
   return good && Log::errors() == 0;
 }
 
+// ============================================================================
+// AXI outstanding budget
+// ============================================================================
+
+constexpr int AXI_READS  = 64;
+constexpr int AXI_WRITES = 32;
+
+void print_outstanding(const AxiStats& stats) {
+  printf("  at most %d reads (ID 0 %d, ID 1 %d, ID 2 %d) and %d writes (ID 0 %d, ID 2 %d) outstanding\n",
+         stats.max_reads_out, stats.max_reads_by_id[0], stats.max_reads_by_id[1], stats.max_reads_by_id[2],
+         stats.max_writes_out, stats.max_writes_by_id[0], stats.max_writes_by_id[2]);
+  printf("  %llu read bursts (ID 0 %llu, ID 1 %llu, ID 2 %llu), %llu write bursts (ID 0 %llu, ID 2 %llu)\n",
+         static_cast<unsigned long long>(stats.reads), static_cast<unsigned long long>(stats.reads_by_id[0]),
+         static_cast<unsigned long long>(stats.reads_by_id[1]), static_cast<unsigned long long>(stats.reads_by_id[2]),
+         static_cast<unsigned long long>(stats.writes), static_cast<unsigned long long>(stats.writes_by_id[0]),
+         static_cast<unsigned long long>(stats.writes_by_id[2]));
+}
+
+// An empty packet on a target eight tiles wide and 32 rows high leaves every
+// tile clear-only, so the writeback alone sends 256 row bursts. The stride
+// packs the rows so that none crosses 4 KiB and splits.
+bool rule_axi_write_budget(TestContext& test) {
+  Harness&      harness   = test.harness;
+  const int     T         = build().tile_px;
+  hy_ref::Frame frame     = default_frame(8 * T, 32);
+  frame.desc.color_stride = 4 * frame.desc.width;
+  close_packet(frame);
+
+  AxiConfig& axi        = harness.memory.config();
+  axi.aw_ready          = 1.0;
+  axi.w_ready           = 1.0;
+  axi.write_latency_min = 3000;
+  axi.write_latency_max = 3000;
+  bool good = run_frames(test, {frame});
+
+  const AxiStats& stats = harness.memory.stats();
+  print_outstanding(stats);
+  if (stats.writes_by_id[2] != 256) {
+    Log::error("axi", format("%llu writeback bursts, expected 256 tile rows",
+                             static_cast<unsigned long long>(stats.writes_by_id[2])));
+  }
+  if (stats.max_writes_out != AXI_WRITES) {
+    Log::error("axi", format("at most %d writes outstanding, expected %d", stats.max_writes_out, AXI_WRITES));
+  }
+  return good && Log::errors() == 0;
+}
+
+// Triangles inside single tiles of a 3x2-tile target. The first beats reach
+// every tile, and the rest only tiles 0 to 3, so after the heap runs out the
+// passes reload tiles 0 to 3 while the scheduler reads their lists and
+// records, and the final pass also reloads tiles 4 and 5, which have nothing
+// else to read.
+hy_ref::Frame reload_frame(Random& random, int triangles, uint32_t heap) {
+  const int     T     = build().tile_px;
+  hy_ref::Frame frame = default_frame(3 * T, 2 * T);
+  frame.desc.store_ds  = true;
+  frame.desc.heap_size = heap;
+  frame.states[0]      = depth_state(FUNC_LESS, true);
+  frame.states[1]      = layered_state();
+  for (int index = 0; index < triangles; index++) {
+    uint32_t tile = index < 60 ? index % 6 : index % 4;
+    double   x = (tile % 3) * T, y = (tile / 3) * T;
+    frame.beats.push_back(random_inside(random, x + 1, y + 1, x + T - 1, y + T - 1, index % 2));
+  }
+  close_packet(frame);
+  return frame;
+}
+
+// Every read returns its first beat 1,000 clocks after its address, so list,
+// record and reload reads pile up in the final pass
+bool rule_axi_read_budget(TestContext& test) {
+  Harness&   harness   = test.harness;
+  AxiConfig& axi       = harness.memory.config();
+  axi.read_latency_min = 1000;
+  axi.read_latency_max = 1000;
+  axi.slow_read_ids    = 0xF;
+  bool good = run_frames(test, {reload_frame(harness.random, 400, 8192)});
+
+  const AxiStats& stats = harness.memory.stats();
+  print_outstanding(stats);
+  if (test.session.frames[0].single_pass || !stats.reads_by_id[2]) {
+    Log::error("stimulus", "no tile was spilled and reloaded");
+  }
+  if (stats.max_reads_out != AXI_READS) {
+    Log::error("axi", format("at most %d reads outstanding, expected %d", stats.max_reads_out, AXI_READS));
+  }
+  return good && Log::errors() == 0;
+}
+
+// Spills, reloads, list and record reads of several partial passes under
+// slow reads and write responses, with read data of the two IDs interleaved
+// on even seeds. A client that the arbiter starves shows as a frame that
+// misses its cycle budget, so the case also requires that the scheduler and
+// the writeback had reads outstanding together.
+bool rule_axi_sharing(TestContext& test) {
+  Harness&   harness    = test.harness;
+  Random&    random     = harness.random;
+  AxiConfig& axi        = harness.memory.config();
+  axi.read_latency_min  = 100;
+  axi.read_latency_max  = 400;
+  axi.slow_read_ids     = 0xF;
+  axi.write_latency_min = 100;
+  axi.write_latency_max = 400;
+  axi.interleave        = test.seed % 2 == 0;
+
+  const int     T     = build().tile_px;
+  hy_ref::Frame frame = default_frame(3 * T, 2 * T);
+  frame.desc.store_ds  = true;
+  frame.desc.heap_size = 4096;
+  for (auto& state : frame.states) state = random_state(random, true);
+  add_single_tile(random, frame, 320);
+  hy_ref::Expected expected = hy_ref::run_frame(build().reference, frame);
+  if (expected.partial_renders < 2) {
+    Log::error("stimulus", "the heap rule gives fewer than two partial renders");
+    return false;
+  }
+
+  uint64_t reads_shared = 0, writes_shared = 0;
+  harness.on_cycle = [&](uint64_t) {
+    reads_shared += harness.memory.reads_outstanding(1) > 0 && harness.memory.reads_outstanding(2) > 0;
+    writes_shared += harness.memory.writes_outstanding(0) > 0 && harness.memory.writes_outstanding(2) > 0;
+  };
+  bool good        = run_frames(test, {frame});
+  harness.on_cycle = nullptr;
+
+  print_outstanding(harness.memory.stats());
+  printf("  %llu partial renders, %llu clocks in all against a frame budget of %llu, %llu clocks with reads of "
+         "the scheduler and the writeback outstanding, %llu with writes of the list manager and the writeback\n",
+         static_cast<unsigned long long>(expected.partial_renders), static_cast<unsigned long long>(harness.now()),
+         static_cast<unsigned long long>(cycle_budget(test.session.frames[0])),
+         static_cast<unsigned long long>(reads_shared), static_cast<unsigned long long>(writes_shared));
+  if (!reads_shared) Log::error("stimulus", "the scheduler and the writeback never had reads outstanding together");
+  return good && Log::errors() == 0;
+}
+
 }  // namespace
 
 // ============================================================================
@@ -2042,6 +2177,9 @@ const std::vector<TestEntry>& rule_tests() {
       {"rule_status_phases", rule_status_phases, false},
       {"rule_irq_events", rule_irq_events, false},
       {"rule_counter_freeze", rule_counter_freeze, false},
+      {"rule_axi_write_budget", rule_axi_write_budget, false},
+      {"rule_axi_read_budget", rule_axi_read_budget, false},
+      {"rule_axi_sharing", rule_axi_sharing, false},
   };
   return list;
 }
