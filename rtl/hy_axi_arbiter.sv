@@ -58,48 +58,90 @@ module hy_axi_arbiter
 );
 
   // ==========================================================================
-  // Quotas
+  // Credits
   // ==========================================================================
 
-  // Every client owns a reserve of outstanding transactions and shares the
-  // rest of the budget with the others. The total can never pass the
-  // budget, and a client always finds its reserve free once its own
-  // transactions complete, so no client can starve another.
+  // A client below its reserve may take any free credit. A client at or
+  // above its reserve may take one only while more credits are free than the
+  // requesting clients lack of their reserves. That test is formed from
+  // registered counts for every pattern of the other clients' requests, so
+  // only a four-way multiplexer lies between the client valids and the grant.
   localparam int RD_CNT_W = $clog2(AXI_MAX_RD + 1);
   localparam int WR_CNT_W = $clog2(AXI_MAX_WR + 1);
+  localparam int RD_HELD_W = RD_CNT_W + 2;
+  localparam int WR_HELD_W = WR_CNT_W + 2;
   localparam int CLIENT_W = $clog2(AXI_CLIENTS);
+  localparam int OTHERS = AXI_CLIENTS - 1;
+  localparam int PATTERNS = 2 ** OTHERS;
 
   localparam int RD_RESERVE[AXI_CLIENTS] = '{8, 16, 8};
   localparam int WR_RESERVE[AXI_CLIENTS] = '{8, 0, 8};
-  localparam int RD_SHARED = AXI_MAX_RD - 8 - 16 - 8;
-  localparam int WR_SHARED = AXI_MAX_WR - 8 - 0 - 8;
 
   localparam logic [AXI_IDW-1:0] CLIENT_ID[AXI_CLIENTS] = '{AXI_ID_LIST, AXI_ID_SCHED, AXI_ID_WB};
   localparam logic [1:0] BURST_INCR = 2'b01;
 
-  logic [AXI_CLIENTS-1:0][RD_CNT_W-1:0] rd_count_r;
-  logic [AXI_CLIENTS-1:0][WR_CNT_W-1:0] wr_count_r;
-  logic [   RD_CNT_W-1:0]               rd_shared_used;
-  logic [   WR_CNT_W-1:0]               wr_shared_used;
-  logic [AXI_CLIENTS-1:0]               rd_allowed;
-  logic [AXI_CLIENTS-1:0]               wr_allowed;
+  logic [AXI_CLIENTS-1:0][ RD_CNT_W-1:0] rd_count_r;
+  logic [AXI_CLIENTS-1:0][ WR_CNT_W-1:0] wr_count_r;
+  logic [   RD_CNT_W-1:0]                rd_free_r;
+  logic [   WR_CNT_W-1:0]                wr_free_r;
+  logic [AXI_CLIENTS-1:0]                rd_in_reserve;
+  logic [AXI_CLIENTS-1:0]                wr_in_reserve;
+  logic [AXI_CLIENTS-1:0][RD_HELD_W-1:0] rd_lack;
+  logic [AXI_CLIENTS-1:0][WR_HELD_W-1:0] wr_lack;
+  logic [AXI_CLIENTS-1:0][ PATTERNS-1:0] rd_spare;
+  logic [AXI_CLIENTS-1:0][ PATTERNS-1:0] wr_spare;
+  logic [AXI_CLIENTS-1:0]                rd_allowed;
+  logic [AXI_CLIENTS-1:0]                wr_allowed;
 
+  // Client of the other position o as seen from client c
+  function automatic int other(int c, int o);
+    return (o < c) ? o : o + 1;
+  endfunction
+
+  function automatic logic [OTHERS-1:0] others(logic [AXI_CLIENTS-1:0] valid, int c);
+    logic [OTHERS-1:0] bits;
+    for (int o = 0; o < OTHERS; o++) begin
+      bits[o] = valid[other(c, o)];
+    end
+    return bits;
+  endfunction
+
+  // Credits each client lacks of its reserve
   always_comb begin
-    rd_shared_used = '0;
-    wr_shared_used = '0;
     for (int c = 0; c < AXI_CLIENTS; c++) begin
-      if (rd_count_r[c] > RD_CNT_W'(RD_RESERVE[c])) begin
-        rd_shared_used = rd_shared_used + rd_count_r[c] - RD_CNT_W'(RD_RESERVE[c]);
-      end
-      if (wr_count_r[c] > WR_CNT_W'(WR_RESERVE[c])) begin
-        wr_shared_used = wr_shared_used + wr_count_r[c] - WR_CNT_W'(WR_RESERVE[c]);
+      rd_in_reserve[c] = rd_count_r[c] < RD_CNT_W'(RD_RESERVE[c]);
+      wr_in_reserve[c] = wr_count_r[c] < WR_CNT_W'(WR_RESERVE[c]);
+      rd_lack[c] = rd_in_reserve[c] ? RD_HELD_W'(RD_RESERVE[c]) - RD_HELD_W'(rd_count_r[c]) : '0;
+      wr_lack[c] = wr_in_reserve[c] ? WR_HELD_W'(WR_RESERVE[c]) - WR_HELD_W'(wr_count_r[c]) : '0;
+    end
+  end
+
+  // Spare credits for a borrower beyond the reserves held back for the
+  // other clients, per request pattern of those clients
+  always_comb begin
+    for (int c = 0; c < AXI_CLIENTS; c++) begin
+      for (int p = 0; p < PATTERNS; p++) begin
+        logic [RD_HELD_W-1:0] rd_held;
+        logic [WR_HELD_W-1:0] wr_held;
+        rd_held = '0;
+        wr_held = '0;
+        for (int o = 0; o < OTHERS; o++) begin
+          if (p[o]) begin
+            rd_held = rd_held + rd_lack[other(c, o)];
+            wr_held = wr_held + wr_lack[other(c, o)];
+          end
+        end
+        rd_spare[c][p] = RD_HELD_W'(rd_free_r) > rd_held;
+        wr_spare[c][p] = WR_HELD_W'(wr_free_r) > wr_held;
       end
     end
+  end
+
+  // Clients allowed to issue
+  always_comb begin
     for (int c = 0; c < AXI_CLIENTS; c++) begin
-      rd_allowed[c] = (rd_count_r[c] < RD_CNT_W'(RD_RESERVE[c]))
-                   || (rd_shared_used < RD_CNT_W'(RD_SHARED));
-      wr_allowed[c] = (wr_count_r[c] < WR_CNT_W'(WR_RESERVE[c]))
-                   || (wr_shared_used < WR_CNT_W'(WR_SHARED));
+      rd_allowed[c] = rd_in_reserve[c] ? (rd_free_r != '0) : rd_spare[c][others(i_ar_valid, c)];
+      wr_allowed[c] = wr_in_reserve[c] ? (wr_free_r != '0) : wr_spare[c][others(i_aw_valid, c)];
     end
   end
 
@@ -387,6 +429,23 @@ module hy_axi_arbiter
     end
   end
 
+  // Free credits at the master
+  logic rd_done;
+  logic wr_done;
+
+  assign rd_done = (r_hit != '0) && i_axi_rlast;
+  assign wr_done = (b_hit != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_free_r <= RD_CNT_W'(AXI_MAX_RD);
+      wr_free_r <= WR_CNT_W'(AXI_MAX_WR);
+    end else begin
+      rd_free_r <= rd_free_r - RD_CNT_W'(ar_load) + RD_CNT_W'(rd_done);
+      wr_free_r <= wr_free_r - WR_CNT_W'(aw_load) + WR_CNT_W'(wr_done);
+    end
+  end
+
 `ifndef SYNTHESIS
   // ==========================================================================
   // Assertions
@@ -502,6 +561,18 @@ module hy_axi_arbiter
     @(posedge i_clk) disable iff (!i_rst_n) wr_total <= (WR_CNT_W + 2)'(AXI_MAX_WR);
   endproperty
   assert property (p_wr_total);
+
+  property p_rd_free;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (RD_CNT_W + 2)'(rd_free_r) + rd_total == (RD_CNT_W + 2)'(AXI_MAX_RD);
+  endproperty
+  assert property (p_rd_free);
+
+  property p_wr_free;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (WR_CNT_W + 2)'(wr_free_r) + wr_total == (WR_CNT_W + 2)'(AXI_MAX_WR);
+  endproperty
+  assert property (p_wr_free);
 
   property p_sched_no_write;
     @(posedge i_clk) disable iff (!i_rst_n) wr_count_r[1] == '0;
@@ -632,28 +703,97 @@ module hy_axi_arbiter
   // Formal properties, simulation form
   // ==========================================================================
 
-  // Shared pools never overdrawn, each client within its reserve and the
-  // pool, no read beat stalled, and beats only to a client with reads open
-  property p_formal_rd_pool;
-    @(posedge i_clk) disable iff (!i_rst_n) rd_shared_used <= RD_CNT_W'(RD_SHARED);
-  endproperty
-  assert property (p_formal_rd_pool);
+  // Credits that requesting clients lack of their reserves, and clocks in
+  // which a requesting client below its reserve found a credit free and the
+  // address register open but was not granted
+  localparam int WAIT_W = CLIENT_W + 1;
 
-  property p_formal_wr_pool;
-    @(posedge i_clk) disable iff (!i_rst_n) wr_shared_used <= WR_CNT_W'(WR_SHARED);
-  endproperty
-  assert property (p_formal_wr_pool);
+  logic [   RD_CNT_W+1:0]             rd_held_req;
+  logic [   WR_CNT_W+1:0]             wr_held_req;
+  logic [AXI_CLIENTS-1:0]             rd_owed;
+  logic [AXI_CLIENTS-1:0]             wr_owed;
+  logic [AXI_CLIENTS-1:0]             rd_open_clock;
+  logic [AXI_CLIENTS-1:0]             wr_open_clock;
+  logic [AXI_CLIENTS-1:0][WAIT_W-1:0] rd_wait_r;
+  logic [AXI_CLIENTS-1:0][WAIT_W-1:0] wr_wait_r;
+
+  always_comb begin
+    rd_held_req = '0;
+    wr_held_req = '0;
+    for (int c = 0; c < AXI_CLIENTS; c++) begin
+      rd_owed[c] = i_ar_valid[c] && (int'(rd_count_r[c]) < RD_RESERVE[c]);
+      wr_owed[c] = i_aw_valid[c] && (int'(wr_count_r[c]) < WR_RESERVE[c]);
+      if (rd_owed[c]) begin
+        rd_held_req = rd_held_req + (RD_CNT_W + 2)'(RD_RESERVE[c] - int'(rd_count_r[c]));
+      end
+      if (wr_owed[c]) begin
+        wr_held_req = wr_held_req + (WR_CNT_W + 2)'(WR_RESERVE[c] - int'(wr_count_r[c]));
+      end
+      rd_open_clock[c] = rd_owed[c] && (rd_total < (RD_CNT_W + 2)'(AXI_MAX_RD))
+                      && (!o_axi_arvalid || i_axi_arready);
+      wr_open_clock[c] = wr_owed[c] && (wr_total < (WR_CNT_W + 2)'(AXI_MAX_WR))
+                      && (!o_axi_awvalid || i_axi_awready);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_wait_r <= '0;
+      wr_wait_r <= '0;
+    end else begin
+      for (int c = 0; c < AXI_CLIENTS; c++) begin
+        if (!rd_owed[c] || o_ar_ready[c]) begin
+          rd_wait_r[c] <= '0;
+        end else if (rd_open_clock[c]) begin
+          rd_wait_r[c] <= rd_wait_r[c] + 1'b1;
+        end
+        if (!wr_owed[c] || o_aw_ready[c]) begin
+          wr_wait_r[c] <= '0;
+        end else if (wr_open_clock[c]) begin
+          wr_wait_r[c] <= wr_wait_r[c] + 1'b1;
+        end
+      end
+    end
+  end
 
   for (genvar c = 0; c < AXI_CLIENTS; c++) begin : g_formal_client
-    property p_formal_rd_quota;
-      @(posedge i_clk) disable iff (!i_rst_n) rd_count_r[c] <= RD_CNT_W'(RD_RESERVE[c] + RD_SHARED);
+    // Reserves of requesting clients held back from borrowers
+    property p_formal_rd_reserve_held;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        (o_ar_ready[c] && (int'(rd_count_r[c]) >= RD_RESERVE[c]))
+        |-> ((RD_CNT_W + 2)'(AXI_MAX_RD) - rd_total > rd_held_req);
     endproperty
-    assert property (p_formal_rd_quota);
+    assert property (p_formal_rd_reserve_held);
 
-    property p_formal_wr_quota;
-      @(posedge i_clk) disable iff (!i_rst_n) wr_count_r[c] <= WR_CNT_W'(WR_RESERVE[c] + WR_SHARED);
+    property p_formal_wr_reserve_held;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        (o_aw_ready[c] && (int'(wr_count_r[c]) >= WR_RESERVE[c]))
+        |-> ((WR_CNT_W + 2)'(AXI_MAX_WR) - wr_total > wr_held_req);
     endproperty
-    assert property (p_formal_wr_quota);
+    assert property (p_formal_wr_reserve_held);
+
+    // A client below its reserve is refused only for a full master or a
+    // full address register
+    property p_formal_rd_reserve_served;
+      @(posedge i_clk) disable iff (!i_rst_n) rd_open_clock[c] |-> (o_ar_ready != '0);
+    endproperty
+    assert property (p_formal_rd_reserve_served);
+
+    property p_formal_wr_reserve_served;
+      @(posedge i_clk) disable iff (!i_rst_n) wr_open_clock[c] |-> (o_aw_ready != '0);
+    endproperty
+    assert property (p_formal_wr_reserve_served);
+
+    // Granted at the latest in the third such clock
+    property p_formal_rd_reserve_wait;
+      @(posedge i_clk) disable iff (!i_rst_n) rd_wait_r[c] < WAIT_W'(AXI_CLIENTS);
+    endproperty
+    assert property (p_formal_rd_reserve_wait);
+
+    property p_formal_wr_reserve_wait;
+      @(posedge i_clk) disable iff (!i_rst_n) wr_wait_r[c] < WAIT_W'(AXI_CLIENTS);
+    endproperty
+    assert property (p_formal_wr_reserve_wait);
 
     property p_formal_r_open;
       @(posedge i_clk) disable iff (!i_rst_n) r_hit[c] |-> (rd_count_r[c] != '0);

@@ -1,9 +1,12 @@
 [tasks]
 prove
+reach
 
 [options]
-mode prove
-depth 4
+prove: mode prove
+prove: depth 4
+reach: mode cover
+reach: depth 70
 timeout 240
 
 [engines]

@@ -7,8 +7,10 @@ FORMAL_OUT  := $(BUILD)/formal
 SBY         ?= sby
 
 # Proof and task pairs, run side by side. The list manager's cover tasks
-# belong here, because its bounded proofs count only where they reach.
-FORMAL_RUNS := axi_arbiter:prove quad_order:order quad_order:bound list_manager:prove \
+# belong here, because its bounded proofs count only where they reach. The
+# arbiter's cover task checks that one client alone can fill each master
+# limit.
+FORMAL_RUNS := axi_arbiter:prove axi_arbiter:reach quad_order:order quad_order:bound list_manager:prove \
                list_manager:narrow list_manager:flush list_manager:reach \
                list_manager:reachlink list_manager:reachflush
 

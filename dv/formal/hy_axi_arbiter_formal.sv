@@ -1,5 +1,5 @@
 // ============================================================================
-// hy_axi_arbiter_formal.sv : AXI arbiter limits, quotas and read routing
+// hy_axi_arbiter_formal.sv : AXI arbiter limits, reserves and read routing
 // ============================================================================
 
 module hy_axi_arbiter_formal
@@ -28,11 +28,10 @@ module hy_axi_arbiter_formal
 );
 
   localparam int CNT_W = 8;
+  localparam int WAIT_W = 3;
 
   localparam int RD_RESERVE[AXI_CLIENTS] = '{8, 16, 8};
   localparam int WR_RESERVE[AXI_CLIENTS] = '{8, 0, 8};
-  localparam int RD_SHARED = AXI_MAX_RD - 8 - 16 - 8;
-  localparam int WR_SHARED = AXI_MAX_WR - 8 - 0 - 8;
 
   localparam logic [AXI_IDW-1:0] CLIENT_ID[AXI_CLIENTS] = '{AXI_ID_LIST, AXI_ID_SCHED, AXI_ID_WB};
 
@@ -201,44 +200,34 @@ module hy_axi_arbiter_formal
   end
 
   // ==========================================================================
-  // Limits and quotas
+  // Limits
   // ==========================================================================
 
   logic [CNT_W+1:0] bus_rd_total;
   logic [CNT_W+1:0] bus_wr_total;
-  logic [CNT_W+1:0] rd_shared_used;
-  logic [CNT_W+1:0] wr_shared_used;
+  logic [CNT_W+1:0] client_rd_total;
+  logic [CNT_W+1:0] client_wr_total;
 
   always_comb begin
-    bus_rd_total   = '0;
-    bus_wr_total   = '0;
-    rd_shared_used = '0;
-    wr_shared_used = '0;
+    bus_rd_total    = '0;
+    bus_wr_total    = '0;
+    client_rd_total = '0;
+    client_wr_total = '0;
     for (int c = 0; c < AXI_CLIENTS; c++) begin
-      bus_rd_total = bus_rd_total + (CNT_W + 2)'(bus_rd_r[c]);
-      bus_wr_total = bus_wr_total + (CNT_W + 2)'(bus_wr_r[c]);
-      if (client_rd_r[c] > CNT_W'(RD_RESERVE[c])) begin
-        rd_shared_used = rd_shared_used + (CNT_W + 2)'(client_rd_r[c] - CNT_W'(RD_RESERVE[c]));
-      end
-      if (client_wr_r[c] > CNT_W'(WR_RESERVE[c])) begin
-        wr_shared_used = wr_shared_used + (CNT_W + 2)'(client_wr_r[c] - CNT_W'(WR_RESERVE[c]));
-      end
+      bus_rd_total    = bus_rd_total + (CNT_W + 2)'(bus_rd_r[c]);
+      bus_wr_total    = bus_wr_total + (CNT_W + 2)'(bus_wr_r[c]);
+      client_rd_total = client_rd_total + (CNT_W + 2)'(client_rd_r[c]);
+      client_wr_total = client_wr_total + (CNT_W + 2)'(client_wr_r[c]);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
-      // Bus limits of the specification
       assert (bus_rd_total <= (CNT_W + 2)'(AXI_MAX_RD));
       assert (bus_wr_total <= (CNT_W + 2)'(AXI_MAX_WR));
-
-      // Each client within its reserve plus the shared pool, and the pool
-      // never overdrawn
-      assert (rd_shared_used <= (CNT_W + 2)'(RD_SHARED));
-      assert (wr_shared_used <= (CNT_W + 2)'(WR_SHARED));
+      assert (client_rd_total <= (CNT_W + 2)'(AXI_MAX_RD));
+      assert (client_wr_total <= (CNT_W + 2)'(AXI_MAX_WR));
       for (int c = 0; c < AXI_CLIENTS; c++) begin
-        assert (client_rd_r[c] <= CNT_W'(RD_RESERVE[c] + RD_SHARED));
-        assert (client_wr_r[c] <= CNT_W'(WR_RESERVE[c] + WR_SHARED));
         assert (bus_rd_r[c] <= client_rd_r[c]);
         assert (bus_wr_r[c] <= client_wr_r[c]);
       end
@@ -246,8 +235,119 @@ module hy_axi_arbiter_formal
   end
 
   // ==========================================================================
+  // Reserves
+  // ==========================================================================
+
+  // A client is owed credits while it requests below its reserve. An open
+  // clock is one in which it is owed, the master has a credit free and the
+  // address register can load.
+  logic [      CNT_W+1:0]             rd_owed_total;
+  logic [      CNT_W+1:0]             wr_owed_total;
+  logic [AXI_CLIENTS-1:0]             rd_owed;
+  logic [AXI_CLIENTS-1:0]             wr_owed;
+  logic [AXI_CLIENTS-1:0]             rd_open;
+  logic [AXI_CLIENTS-1:0]             wr_open;
+  logic [AXI_CLIENTS-1:0]             rd_take;
+  logic [AXI_CLIENTS-1:0]             wr_take;
+  logic [AXI_CLIENTS-1:0][WAIT_W-1:0] rd_wait_r = '0;
+  logic [AXI_CLIENTS-1:0][WAIT_W-1:0] wr_wait_r = '0;
+
+  always_comb begin
+    rd_owed_total = '0;
+    wr_owed_total = '0;
+    for (int c = 0; c < AXI_CLIENTS; c++) begin
+      rd_take[c] = i_ar_valid[c] && o_ar_ready[c];
+      wr_take[c] = i_aw_valid[c] && o_aw_ready[c];
+      rd_owed[c] = i_ar_valid[c] && (client_rd_r[c] < CNT_W'(RD_RESERVE[c]));
+      wr_owed[c] = i_aw_valid[c] && (client_wr_r[c] < CNT_W'(WR_RESERVE[c]));
+      if (rd_owed[c]) begin
+        rd_owed_total = rd_owed_total + (CNT_W + 2)'(CNT_W'(RD_RESERVE[c]) - client_rd_r[c]);
+      end
+      if (wr_owed[c]) begin
+        wr_owed_total = wr_owed_total + (CNT_W + 2)'(CNT_W'(WR_RESERVE[c]) - client_wr_r[c]);
+      end
+    end
+    for (int c = 0; c < AXI_CLIENTS; c++) begin
+      rd_open[c] = rd_owed[c] && (client_rd_total < (CNT_W + 2)'(AXI_MAX_RD))
+                && (!o_axi_arvalid || i_axi_arready);
+      wr_open[c] = wr_owed[c] && (client_wr_total < (CNT_W + 2)'(AXI_MAX_WR))
+                && (!o_axi_awvalid || i_axi_awready);
+    end
+  end
+
+  // Open clocks lost to other clients since the request began
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < AXI_CLIENTS; c++) begin
+      if (!i_rst_n || !rd_owed[c] || rd_take[c]) begin
+        rd_wait_r[c] <= '0;
+      end else if (rd_open[c]) begin
+        rd_wait_r[c] <= rd_wait_r[c] + 1'b1;
+      end
+      if (!i_rst_n || !wr_owed[c] || wr_take[c]) begin
+        wr_wait_r[c] <= '0;
+      end else if (wr_open[c]) begin
+        wr_wait_r[c] <= wr_wait_r[c] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n) begin
+      for (int c = 0; c < AXI_CLIENTS; c++) begin
+        // A client at or above its reserve leaves every owed credit free
+        if (rd_take[c] && (client_rd_r[c] >= CNT_W'(RD_RESERVE[c]))) begin
+          assert ((CNT_W + 2)'(AXI_MAX_RD) - client_rd_total > rd_owed_total);
+        end
+        if (wr_take[c] && (client_wr_r[c] >= CNT_W'(WR_RESERVE[c]))) begin
+          assert ((CNT_W + 2)'(AXI_MAX_WR) - client_wr_total > wr_owed_total);
+        end
+
+        // An open clock always grants some client, and an owed client is
+        // granted at the latest in its third open clock
+        if (rd_open[c]) begin
+          assert (o_ar_ready != '0);
+        end
+        if (wr_open[c]) begin
+          assert (o_aw_ready != '0);
+        end
+        assert (rd_wait_r[c] < WAIT_W'(AXI_CLIENTS));
+        assert (wr_wait_r[c] < WAIT_W'(AXI_CLIENTS));
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Reach
+  // ==========================================================================
+
+  // One client alone fills each master limit
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n) begin
+      cover (client_wr_r[2] == CNT_W'(AXI_MAX_WR));
+      cover (client_wr_r[0] == CNT_W'(AXI_MAX_WR));
+      cover (client_rd_r[1] == CNT_W'(AXI_MAX_RD));
+    end
+  end
+
+  // ==========================================================================
   // Induction invariants
   // ==========================================================================
+
+  function automatic logic onehot(logic [AXI_CLIENTS-1:0] bits);
+    return (bits != '0) && ((bits & (bits - 1'b1)) == '0);
+  endfunction
+
+  // Clients the round-robin priority serves before client c
+  function automatic int ahead(logic [AXI_CLIENTS-1:0] prio, int c);
+    int distance;
+    distance = 0;
+    for (int i = 0; i < AXI_CLIENTS; i++) begin
+      if (prio[i]) begin
+        distance = (c >= i) ? c - i : c - i + AXI_CLIENTS;
+      end
+    end
+    return distance;
+  endfunction
 
   // The unit's own counts equal the client counts, and the bus counts trail
   // them by the request held in the address register
@@ -270,6 +370,21 @@ module hy_axi_arbiter_formal
       end
       if (past_valid_r) begin
         assert (u_dut.ready_r);
+      end
+
+      // Free credits, and priority no further from an owed client than
+      // the open clocks it has left
+      assert ((CNT_W + 2)'(u_dut.rd_free_r) + client_rd_total == (CNT_W + 2)'(AXI_MAX_RD));
+      assert ((CNT_W + 2)'(u_dut.wr_free_r) + client_wr_total == (CNT_W + 2)'(AXI_MAX_WR));
+      assert (onehot(u_dut.u_ar_arb.prio_r));
+      assert (onehot(u_dut.u_aw_arb.prio_r));
+      for (int c = 0; c < AXI_CLIENTS; c++) begin
+        if (rd_wait_r[c] != '0) begin
+          assert (int'(rd_wait_r[c]) + ahead(u_dut.u_ar_arb.prio_r, c) < AXI_CLIENTS);
+        end
+        if (wr_wait_r[c] != '0) begin
+          assert (int'(wr_wait_r[c]) + ahead(u_dut.u_aw_arb.prio_r, c) < AXI_CLIENTS);
+        end
       end
     end
   end
