@@ -68,7 +68,7 @@ hy_depth_stencil         D24S8 tile buffers, early and late tests, coarse bounds
 hy_blend                 Color tile buffers, blend equations, retirement
 hy_resolve_writeback     Resolve, spills, reloads, clears, color and depth writes
 hy_control               APB4 registers, frame queue, render states, phases
-hy_axi_arbiter           AXI4 IDs, quotas, W ordering
+hy_axi_arbiter           AXI4 IDs, credits and reserves, W ordering
 =======================  ===========================================================
 
 Types, field layouts and build parameters are in hy_pkg, and the types used
@@ -240,5 +240,9 @@ Flow control and errors
 
 Every unit boundary is a valid-ready handshake. Reads are issued only when
 their data has room, so RREADY stays high and one AXI client never blocks
-another's data. An AXI error response sets a sticky error bit and the frame
+another's data. The AXI arbiter counts outstanding reads and writes against
+the master's limits and gives each client a reserve, which is held back from
+the other clients only while that client requests. One client can therefore
+fill the master alone, as the writeback does with clear-only tiles, and none
+can starve another. An AXI error response sets a sticky error bit and the frame
 still completes.

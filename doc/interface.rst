@@ -687,24 +687,34 @@ APB push while a frame runs                      Captured into the queue; the ru
 AXI4 usage
 ==========
 
-Each client has its own ID, given in the following table.
+Each client has its own ID and a reserve of outstanding reads and writes,
+given in the following table.
 
-==  ================  ==============================================
-ID  Client            Traffic
-==  ================  ==============================================
-0   List manager      Record, entry, link and header writes; header reads
-1   Tile scheduler    Header, chunk and record reads
-2   Writeback         Color, spill and depth-stencil writes; reloads
-==  ================  ==============================================
+==  ================  ===================================================  =======  ========
+ID  Client            Traffic                                              Read     Write
+                                                                           reserve  reserve
+==  ================  ===================================================  =======  ========
+0   List manager      Record, entry, link and header writes; header reads  8        8
+1   Tile scheduler    Header, chunk and record reads                       16       0
+2   Writeback         Color, spill and depth-stencil writes; reloads       8        8
+==  ================  ===================================================  =======  ========
 
 Every burst is INCR with AxSIZE equal to the bus width and an address aligned
 to the bus width, holds at most 16 beats and never crosses a 4 KiB boundary.
-The block has at most 64 reads and 32 writes outstanding. RREADY and BREADY
-are high whenever the block is out of reset. Write data is sent in the order
-of the write addresses and never before its address. Partial writes use WSTRB.
-An SLVERR or DECERR response sets ERR_STATUS.AXI_READ or AXI_WRITE and the
-frame still completes: a failed list or record read ends that list, a failed
-reload behaves as a clear, and a failed write is dropped.
+The block has at most 64 reads and 32 writes outstanding, and one client
+alone can use all of them while the other clients do not request. A
+requesting client with fewer reads (or writes) outstanding than its reserve
+may take any free one. The rest of its reserve is held back while it
+requests, so a client at or above its own reserve is granted an address only
+while more are free than the requesting clients lack of their reserves. A
+client that does not request holds nothing back. Addresses are granted round
+robin among the clients allowed to issue, so while a client below its reserve
+requests, at most two addresses go to other clients before its own. RREADY
+and BREADY are high whenever the block is out of reset. Write data is sent in
+the order of the write addresses and never before its address. Partial writes
+use WSTRB. An SLVERR or DECERR response sets ERR_STATUS.AXI_READ or AXI_WRITE
+and the frame still completes: a failed list or record read ends that list, a
+failed reload behaves as a clear, and a failed write is dropped.
 
 Registers
 =========
