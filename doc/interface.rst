@@ -218,16 +218,15 @@ Candidate tiles are those with ``0 <= tx < ceil(W/T)`` and
 Sample window
 -------------
 
-A triangle whose bounding box meets at most two tile columns and two tile
-rows, that is
+A triangle is windowed when its bounding box meets at most two tile columns
+and two tile rows, that is
 
 ``floor(bx1 / (256*T)) - floor(bx0 / (256*T)) <= 1`` and
-``floor(by1 / (256*T)) - floor(by0 / (256*T)) <= 1``,
+``floor(by1 / (256*T)) - floor(by0 / (256*T)) <= 1``.
 
-is also tested at the samples of a 4x4-pixel window
-``[wx, wx + 3] x [wy, wy + 3]`` in pixel coordinates. The window is centered
-on the tile boundary that the box crosses, or starts at the box when it
-crosses none:
+Its window is the 4x4-pixel square ``[wx, wx + 3] x [wy, wy + 3]`` in pixel
+coordinates. The window is centered on the tile boundary that the box
+crosses, or starts at the box when it crosses none:
 
 * ``wx = T*floor(bx1 / (256*T)) - 2`` when the box meets two tile columns,
   and ``wx = floor(bx0 / 256)`` otherwise;
@@ -235,18 +234,54 @@ crosses none:
 
 The piece of a candidate tile is its pixel range clipped to the render target
 and to the pixel range of the box, ``[floor(bx0/256), floor(bx1/256)]`` by
-``[floor(by0/256), floor(by1/256)]``. When the piece lies inside the window,
-the tile is listed only when it passes the tile test and at least one sample
-of the piece (the four samples of each of its pixels, at
-``256*px + 16*sx_k`` and ``256*py + 16*sy_k``) is inside the triangle by the
-edge rule above. Every other candidate tile is decided by the tile test
-alone.
+``[floor(by0/256), floor(by1/256)]``. Its columns are ``[a0, a1]`` and its
+rows ``[b0, b1]``. The window splits the piece into the five parts of the
+following table, any of which may be empty.
 
-A tile in which the triangle covers a sample always passes the tile test, so
-the window never removes it. A triangle whose box lies inside one 2x2-pixel
-window is listed in exactly the tiles where it covers a sample. A box that
-meets at most two tile columns and rows has at most four candidate tiles, so
-the window test never applies at group level.
+====  ====================================  ====================================
+Part  Columns                               Rows
+====  ====================================  ====================================
+1     ``[max(a0, wx), min(a1, wx + 3)]``    ``[max(b0, wy), min(b1, wy + 3)]``
+2     ``[a0, a1]``                          ``[b0, min(b1, wy - 1)]``
+3     ``[a0, a1]``                          ``[max(b0, wy + 4), b1]``
+4     ``[a0, min(a1, wx - 1)]``             the rows of part 1
+5     ``[max(a0, wx + 4), a1]``             the rows of part 1
+====  ====================================  ====================================
+
+A windowed triangle is listed in a candidate tile when it passes the tile test
+and one of the following holds:
+
+1. a sample of part 1 (the four samples of each of its pixels, at
+   ``256*px + 16*sx_k`` and ``256*py + 16*sy_k``) is inside the triangle by
+   the edge rule above;
+2. one of parts 2 to 5 passes the part test below.
+
+A candidate tile of a triangle that is not windowed is decided by the tile
+test alone.
+
+The part test uses the bounding box snapped inward to sample coordinates.
+Every sample offset in x and in y is one of 48, 80, 176 and 208. ``sx0`` is
+the smallest value of the form ``256*p + o``, with integer ``p`` and ``o`` one
+of these four offsets, that is at least ``bx0``, and ``sx1`` is the largest
+such value that is at most ``bx1``. ``sy0`` and ``sy1`` follow from ``by0``
+and ``by1`` in the same way. A part with columns ``[c0, c1]`` and rows
+``[r0, r1]`` has the rectangle
+
+* ``x0 = max(256*c0 + 48, sx0)`` and ``x1 = min(256*c1 + 208, sx1)``
+* ``y0 = max(256*r0 + 48, sy0)`` and ``y1 = min(256*r1 + 208, sy1)``
+
+and passes when ``x0 <= x1``, ``y0 <= y1`` and, for each edge, the corner
+chosen as in the tile test is inside the edge. The corner takes ``x = x1``
+when ``yb < ya`` and ``x0`` otherwise, and ``y = y1`` when ``xb > xa`` and
+``y0`` otherwise. An empty part never passes.
+
+A covered sample lies in part 1 or in the rectangle of the part that holds its
+pixel, and each edge function is largest over a rectangle at the chosen
+corner. A tile in which the triangle covers a sample is therefore always
+listed. A triangle whose box lies inside one 2x2-pixel window is listed in
+exactly the tiles where it covers a sample, because parts 2 to 5 are then
+empty. A box that meets at most two tile columns and rows has at most four
+candidate tiles, so the window test never applies at group level.
 
 Group level
 -----------
