@@ -89,9 +89,15 @@ one clock.
 
 A triangle whose bounding box meets at most two tile columns and rows is also
 tested at the 64 samples of a 4x4-pixel window placed across the tile
-boundary it crosses. Setup evaluates the window once per triangle beside the
-edge products, so a tile that the triangle only grazes at a corner or along
-a boundary is dropped without costing the walk a clock.
+boundary it crosses. The rest of each candidate tile's piece of the box lies
+in at most two rectangles beside the window, and each is tested at its
+corners against the box snapped inward to sample coordinates. Every corner is
+a fixed offset from the window origin or an edge of the snapped box, so each
+corner value is the edge function at the window origin plus two small
+products. Setup evaluates the window and the corner tests of up to eight
+rectangles once per triangle beside the edge products, so a tile that the
+triangle only grazes at a corner or along a boundary is dropped without
+costing the walk a clock.
 
 The list manager reserves heap space in order at the input of its entry queue
 and refuses an entry whose reservation would pass the heap limit. Tile state

@@ -25,16 +25,16 @@ module hy_binner_front
     output logic o_malformed,
 
     // Sample window inputs, stages 2 and 6
-    output logic                     o_win_valid,
-    output logic         [PIX_W-1:0] o_win_px0,
-    output logic         [PIX_W-1:0] o_win_px1,
-    output logic         [PIX_W-1:0] o_win_py0,
-    output logic         [PIX_W-1:0] o_win_py1,
-    output hy_bin_crd_t  [      2:0] o_win_xs,
-    output hy_bin_crd_t  [      2:0] o_win_ys,
-    output hy_bin_diff_t [      2:0] o_win_dx,
-    output hy_bin_diff_t [      2:0] o_win_dy,
-    output logic                     o_swap,
+    output logic               o_win_valid,
+    output hy_bin_crd_t        o_win_bx0,
+    output hy_bin_crd_t        o_win_bx1,
+    output hy_bin_crd_t        o_win_by0,
+    output hy_bin_crd_t        o_win_by1,
+    output hy_bin_crd_t  [2:0] o_win_xs,
+    output hy_bin_crd_t  [2:0] o_win_ys,
+    output hy_bin_diff_t [2:0] o_win_dx,
+    output hy_bin_diff_t [2:0] o_win_dy,
+    output logic               o_swap,
 
     // Descriptor inputs, stage 6
     output hy_record_t                o_rec,
@@ -596,10 +596,10 @@ module hy_binner_front
   assign o_advance   = advance;
 
   assign o_win_valid = valid_r[2];
-  assign o_win_px0   = bx0_2_r[CRD_W-1:8];
-  assign o_win_px1   = bx1_2_r[CRD_W-1:8];
-  assign o_win_py0   = by0_2_r[CRD_W-1:8];
-  assign o_win_py1   = by1_2_r[CRD_W-1:8];
+  assign o_win_bx0   = bx0_2_r;
+  assign o_win_bx1   = bx1_2_r;
+  assign o_win_by0   = by0_2_r;
+  assign o_win_by1   = by1_2_r;
   assign o_win_xs    = xs2_r;
   assign o_win_ys    = ys2_r;
   assign o_win_dx    = dx2;

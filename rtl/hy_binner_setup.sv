@@ -41,10 +41,10 @@ module hy_binner_setup
 
   logic                      advance;
   logic                      win_valid;
-  logic          [PIX_W-1:0] win_px0;
-  logic          [PIX_W-1:0] win_px1;
-  logic          [PIX_W-1:0] win_py0;
-  logic          [PIX_W-1:0] win_py1;
+  hy_bin_crd_t               win_bx0;
+  hy_bin_crd_t               win_bx1;
+  hy_bin_crd_t               win_by0;
+  hy_bin_crd_t               win_by1;
   hy_bin_crd_t   [      2:0] win_xs;
   hy_bin_crd_t   [      2:0] win_ys;
   hy_bin_diff_t  [      2:0] win_dx;
@@ -84,10 +84,10 @@ module hy_binner_setup
       .o_culled   (o_culled),
       .o_malformed(o_malformed),
       .o_win_valid(win_valid),
-      .o_win_px0  (win_px0),
-      .o_win_px1  (win_px1),
-      .o_win_py0  (win_py0),
-      .o_win_py1  (win_py1),
+      .o_win_bx0  (win_bx0),
+      .o_win_bx1  (win_bx1),
+      .o_win_by0  (win_by0),
+      .o_win_by1  (win_by1),
       .o_win_xs   (win_xs),
       .o_win_ys   (win_ys),
       .o_win_dx   (win_dx),
@@ -113,28 +113,53 @@ module hy_binner_setup
   );
 
   // ==========================================================================
-  // Sample window, stages 2 to 7
+  // Sample window and the parts outside it, stages 2 to 7
   // ==========================================================================
 
-  logic [3:0] window_pass7;
+  hy_bin_win_prod_t [2:0] origin_x;
+  hy_bin_win_prod_t [2:0] origin_y;
+  logic             [3:0] band_pass7;
+  logic             [3:0] window_pass7;
 
   hy_binner_window u_window (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_en    (advance),
-      .i_valid (win_valid),
-      .i_px0   (win_px0),
-      .i_px1   (win_px1),
-      .i_py0   (win_py0),
-      .i_py1   (win_py1),
-      .i_xs    (win_xs),
-      .i_ys    (win_ys),
-      .i_dx    (win_dx),
-      .i_dy    (win_dy),
-      .i_width (i_desc.width),
-      .i_height(i_desc.height),
-      .i_swap  (swap),
-      .o_pass  (window_pass7)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_en       (advance),
+      .i_valid    (win_valid),
+      .i_px0      (win_bx0[CRD_W-1:8]),
+      .i_px1      (win_bx1[CRD_W-1:8]),
+      .i_py0      (win_by0[CRD_W-1:8]),
+      .i_py1      (win_by1[CRD_W-1:8]),
+      .i_xs       (win_xs),
+      .i_ys       (win_ys),
+      .i_dx       (win_dx),
+      .i_dy       (win_dy),
+      .i_width    (i_desc.width),
+      .i_height   (i_desc.height),
+      .o_origin_x (origin_x),
+      .o_origin_y (origin_y),
+      .i_swap     (swap),
+      .i_band_pass(band_pass7),
+      .o_pass     (window_pass7)
+  );
+
+  hy_binner_band u_band (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (advance),
+      .i_valid   (win_valid),
+      .i_bx0     (win_bx0),
+      .i_bx1     (win_bx1),
+      .i_by0     (win_by0),
+      .i_by1     (win_by1),
+      .i_dx      (win_dx),
+      .i_dy      (win_dy),
+      .i_width   (i_desc.width),
+      .i_height  (i_desc.height),
+      .i_origin_x(origin_x),
+      .i_origin_y(origin_y),
+      .i_swap    (swap),
+      .o_pass    (band_pass7)
   );
 
   // ==========================================================================

@@ -23,20 +23,21 @@ module hy_binner_window
     input logic         [RT_DIM_W-1:0] i_width,
     input logic         [RT_DIM_W-1:0] i_height,
 
+    // Stage 5, edge e at the window origin is o_origin_x[e] - o_origin_y[e]
+    output hy_bin_win_prod_t [2:0] o_origin_x,
+    output hy_bin_win_prod_t [2:0] o_origin_y,
+
     // Stage 6
     input logic i_swap,
 
-    // Stage 7, one bit per candidate tile of the box's first 2x2 tiles
+    // Stage 7, one bit per candidate tile of the box's first 2x2 tiles, set
+    // on a covered sample inside the window or a part outside that passes
+    input  logic [3:0] i_band_pass,
     output logic [3:0] o_pass
 );
 
-  localparam int TL = TILE_LOG2;
-  localparam int SPAN_W = CRD_W - TILE_SH;
-
-  // A box that meets at most two tile columns and rows is under 2*256*T
-  // wide and high, which bounds every width below.
-  localparam int NDIFF_W = TILE_SH + 2;
-  localparam int REL_W = TILE_SH + 2;
+  localparam int NDIFF_W = WIN_DIFF_W;
+  localparam int REL_W = WIN_DIFF_W;
   localparam int STEP_W = NDIFF_W + 3;
   localparam int WIN_W = 2 * TILE_SH + 5;
   localparam int LEVEL_W = WIN_W - 8;
@@ -49,62 +50,42 @@ module hy_binner_window
   typedef logic [PIX_W-1:0] pix_t;
 
   // ==========================================================================
-  // Stage 2: window origin, pieces and relative vertices
+  // Stage 2: window origin, pixel masks and relative vertices
   // ==========================================================================
 
   logic            eligible2;
-  logic [3:0]      decided2;
   logic [1:0][3:0] colmask2;
   logic [1:0][3:0] rowmask2;
   rel_t [2:0]      rx2;
   rel_t [2:0]      ry2;
 
-  // One axis of the window: origin, which of its two pieces lie inside, and
-  // which window pixels belong to each piece inside the render target
-  function automatic void window_axis(
-      input pix_t lo_px, input pix_t last_px, input logic [RT_DIM_W-1:0] dim, output logic near,
-      output pix_t origin, output logic [1:0] piece_in, output logic [1:0][3:0] mask);
-    logic [SPAN_W-1:0] first;
-    logic [SPAN_W-1:0] last;
-    logic              two;
-    logic [RT_DIM_W:0] hi_px;
-    logic [RT_DIM_W:0] end_px;
+  // Window pixels of each of the axis's two tile columns or rows that lie
+  // inside the render target
+  function automatic logic [1:0][3:0] window_mask(pix_t origin, logic crosses,
+                                                  logic [RT_DIM_W-1:0] dim);
+    logic [1:0][3:0] mask;
     logic [RT_DIM_W:0] column;
-
-    first  = lo_px[PIX_W-1:TL];
-    last   = last_px[PIX_W-1:TL];
-    two    = (last != first);
-    near   = (last - first <= SPAN_W'(1));
-    origin = two ? (PIX_W'({last, {TL{1'b0}}}) - PIX_W'(2)) : lo_px;
-
-    hi_px  = (RT_DIM_W + 1)'(last_px);
-    if (hi_px >= (RT_DIM_W + 1)'(dim)) hi_px = (RT_DIM_W + 1)'(dim) - 1'b1;
-    end_px    = (RT_DIM_W + 1)'(origin) + (RT_DIM_W + 1)'(3);
-    piece_in[1] = two && (hi_px <= end_px);
-    piece_in[0] = (lo_px >= origin) && (two || (hi_px <= end_px));
-
     for (int i = 0; i < 4; i++) begin
       column     = (RT_DIM_W + 1)'(origin) + (RT_DIM_W + 1)'(i);
-      mask[0][i] = (column < (RT_DIM_W + 1)'(dim)) && !(two && i >= 2);
-      mask[1][i] = (column < (RT_DIM_W + 1)'(dim)) && two && i >= 2;
+      mask[0][i] = (column < (RT_DIM_W + 1)'(dim)) && !(crosses && i >= 2);
+      mask[1][i] = (column < (RT_DIM_W + 1)'(dim)) && crosses && i >= 2;
     end
+    return mask;
   endfunction
 
-  pix_t wx2;
-  pix_t wy2;
+  hy_bin_axis_t axis_x2;
+  hy_bin_axis_t axis_y2;
+  pix_t         wx2;
+  pix_t         wy2;
 
   always_comb begin
-    logic       near_x;
-    logic       near_y;
-    logic [1:0] in_x;
-    logic [1:0] in_y;
-
-    window_axis(i_px0, i_px1, i_width, near_x, wx2, in_x, colmask2);
-    window_axis(i_py0, i_py1, i_height, near_y, wy2, in_y, rowmask2);
-    eligible2 = near_x && near_y;
-    for (int q = 0; q < 4; q++) begin
-      decided2[q] = eligible2 && in_x[q%2] && in_y[q/2];
-    end
+    axis_x2   = hy_bin_window_axis(i_px0, i_px1[PIX_W-1:TILE_LOG2]);
+    axis_y2   = hy_bin_window_axis(i_py0, i_py1[PIX_W-1:TILE_LOG2]);
+    wx2       = axis_x2.origin;
+    wy2       = axis_y2.origin;
+    colmask2  = window_mask(wx2, axis_x2.crosses, i_width);
+    rowmask2  = window_mask(wy2, axis_y2.crosses, i_height);
+    eligible2 = axis_x2.narrow && axis_y2.narrow;
 
     for (int k = 0; k < 3; k++) begin
       rx2[k] = REL_W'(i_xs[k] - {wx2, 8'd0});
@@ -116,7 +97,7 @@ module hy_binner_window
   // Stage 3: origin products start, edge bias
   // ==========================================================================
 
-  logic   [3:0]      decided3_r;
+  logic              windowed3_r;
   logic   [1:0][3:0] colmask3_r;
   logic   [1:0][3:0] rowmask3_r;
   rel_t   [2:0]      rx3_r;
@@ -126,11 +107,11 @@ module hy_binner_window
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      decided3_r <= decided2;
-      colmask3_r <= colmask2;
-      rowmask3_r <= rowmask2;
-      rx3_r      <= rx2;
-      ry3_r      <= ry2;
+      windowed3_r <= eligible2;
+      colmask3_r  <= colmask2;
+      rowmask3_r  <= rowmask2;
+      rx3_r       <= rx2;
+      ry3_r       <= ry2;
       for (int e = 0; e < 3; e++) begin
         dx3_r[e] <= NDIFF_W'(i_dx[e]);
         dy3_r[e] <= NDIFF_W'(i_dy[e]);
@@ -172,6 +153,9 @@ module hy_binner_window
     );
   end
 
+  assign o_origin_x = pdy5;
+  assign o_origin_y = pdx5;
+
   // Bias of the edge in stream order. After a swap the reversed edge has
   // the opposite bias, which the sign test below relies on.
   logic [2:0] bias3;
@@ -186,7 +170,7 @@ module hy_binner_window
   // Stage 4: origin products complete
   // ==========================================================================
 
-  logic   [3:0]      decided4_r;
+  logic              windowed4_r;
   logic   [1:0][3:0] colmask4_r;
   logic   [1:0][3:0] rowmask4_r;
   ndiff_t [2:0]      dx4_r;
@@ -195,12 +179,12 @@ module hy_binner_window
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      decided4_r <= decided3_r;
-      colmask4_r <= colmask3_r;
-      rowmask4_r <= rowmask3_r;
-      dx4_r      <= dx3_r;
-      dy4_r      <= dy3_r;
-      bias4_r    <= bias3;
+      windowed4_r <= windowed3_r;
+      colmask4_r  <= colmask3_r;
+      rowmask4_r  <= rowmask3_r;
+      dx4_r       <= dx3_r;
+      dy4_r       <= dy3_r;
+      bias4_r     <= bias3;
     end
   end
 
@@ -208,7 +192,7 @@ module hy_binner_window
   // Stage 5: sample values at the window origin, pixel steps
   // ==========================================================================
 
-  logic   [3:0]      decided5_r;
+  logic              windowed5_r;
   logic   [1:0][3:0] colmask5_r;
   logic   [1:0][3:0] rowmask5_r;
   ndiff_t [2:0]      dx5_r;
@@ -217,12 +201,12 @@ module hy_binner_window
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      decided5_r <= decided4_r;
-      colmask5_r <= colmask4_r;
-      rowmask5_r <= rowmask4_r;
-      dx5_r      <= dx4_r;
-      dy5_r      <= dy4_r;
-      bias5_r    <= bias4_r;
+      windowed5_r <= windowed4_r;
+      colmask5_r  <= colmask4_r;
+      rowmask5_r  <= rowmask4_r;
+      dx5_r       <= dx4_r;
+      dy5_r       <= dy4_r;
+      bias5_r     <= bias4_r;
     end
   end
 
@@ -260,7 +244,7 @@ module hy_binner_window
   // Stage 6: sample signs and pixel coverage
   // ==========================================================================
 
-  logic   [3:0]              decided6_r;
+  logic                      windowed6_r;
   logic   [1:0][        3:0] colmask6_r;
   logic   [1:0][        3:0] rowmask6_r;
   level_t [2:0][SAMPLES-1:0] origin6_r;
@@ -269,10 +253,10 @@ module hy_binner_window
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      decided6_r <= decided5_r;
-      colmask6_r <= colmask5_r;
-      rowmask6_r <= rowmask5_r;
-      origin6_r  <= origin5;
+      windowed6_r <= windowed5_r;
+      colmask6_r  <= colmask5_r;
+      rowmask6_r  <= rowmask5_r;
+      origin6_r   <= origin5;
       for (int e = 0; e < 3; e++) begin
         xstep6_r[e][0] <= '0;
         xstep6_r[e][1] <= STEP_W'(dy5_r[e]);
@@ -324,17 +308,17 @@ module hy_binner_window
   // Stage 7: coverage per candidate tile
   // ==========================================================================
 
-  logic [3:0]      decided7_r;
+  logic            windowed7_r;
   logic [1:0][3:0] colmask7_r;
   logic [1:0][3:0] rowmask7_r;
   logic [3:0][3:0] pixel7_r;
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      decided7_r <= decided6_r;
+      windowed7_r <= windowed6_r;
       colmask7_r <= colmask6_r;
       rowmask7_r <= rowmask6_r;
-      pixel7_r   <= pixel6;
+      pixel7_r <= pixel6;
     end
   end
 
@@ -347,7 +331,7 @@ module hy_binner_window
           covered = covered || (pixel7_r[j][i] && colmask7_r[q%2][i] && rowmask7_r[q/2][j]);
         end
       end
-      o_pass[q] = !decided7_r[q] || covered;
+      o_pass[q] = !windowed7_r || covered || i_band_pass[q];
     end
   end
 
@@ -370,7 +354,7 @@ module hy_binner_window
   endproperty
   assert property (p_window_widths);
 
-  // Every piece inside the window starts at or after its origin
+  // The window meets the box in both axes
   property p_window_on_box;
     @(posedge i_clk) disable iff (!i_rst_n)
       i_valid && eligible2 |-> (wx2 <= i_px1) && (wy2 <= i_py1)
@@ -379,10 +363,10 @@ module hy_binner_window
   endproperty
   assert property (p_window_on_box);
 
-  property p_pass_undecided;
-    @(posedge i_clk) disable iff (!i_rst_n) ((o_pass | decided7_r) == 4'hF);
+  property p_pass_unwindowed;
+    @(posedge i_clk) disable iff (!i_rst_n) !windowed7_r |-> (o_pass == 4'hF);
   endproperty
-  assert property (p_pass_undecided);
+  assert property (p_pass_unwindowed);
 `endif
 
 endmodule

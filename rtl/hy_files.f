@@ -32,6 +32,7 @@ rtl/hy_control.sv
 rtl/hy_axi_arbiter.sv
 rtl/hy_binner_mul.sv
 rtl/hy_binner_window.sv
+rtl/hy_binner_band.sv
 rtl/hy_binner_desc.sv
 rtl/hy_binner_front.sv
 rtl/hy_binner_setup.sv

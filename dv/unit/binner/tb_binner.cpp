@@ -1,7 +1,8 @@
 // ============================================================================
-// tb_binner.cpp : binner unit test and rate run against the model
+// tb_binner.cpp : binner unit test, rate and empty-entry runs
 // ============================================================================
 
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
@@ -34,6 +35,7 @@ struct Options {
   int      triangles    = 3000;
   bool     backpressure = false;
   bool     rate         = false;
+  bool     empty        = false;
 };
 
 // One emitted entry: triangle, level and header index
@@ -54,6 +56,163 @@ hy_ref::Beat triangle(double x0, double y0, double x1, double y1, double x2, dou
                       uint32_t state) {
   return hy_ref::triangle_beat(raw(x0), raw(y0), 0x100, raw(x1), raw(y1), 0x200, raw(x2), raw(y2),
                                0x300, state);
+}
+
+// ============================================================================
+// Expected lists
+// ============================================================================
+
+// The binning rule of the specification, computed here from the triangle
+// and the sample tests of the model
+
+int64_t floor_div(int64_t a, int64_t b) {
+  int64_t q = a / b;
+  if ((a % b != 0) && ((a < 0) != (b < 0))) q--;
+  return q;
+}
+
+const int64_t SAMPLE_OFFSETS[4] = {48, 80, 176, 208};
+
+// Smallest sample coordinate at or above v, largest at or below v
+int64_t sample_at_or_above(int64_t v) {
+  int64_t pixel = floor_div(v, 256);
+  for (int64_t offset : SAMPLE_OFFSETS) {
+    if (256 * pixel + offset >= v) return 256 * pixel + offset;
+  }
+  return 256 * (pixel + 1) + SAMPLE_OFFSETS[0];
+}
+
+int64_t sample_at_or_below(int64_t v) {
+  int64_t pixel = floor_div(v, 256);
+  for (int index = 3; index >= 0; index--) {
+    if (256 * pixel + SAMPLE_OFFSETS[index] <= v) return 256 * pixel + SAMPLE_OFFSETS[index];
+  }
+  return 256 * (pixel - 1) + SAMPLE_OFFSETS[3];
+}
+
+// Each edge inside at the rectangle corner that maximizes it
+bool corners_inside(const hy_ref::Triangle& t, int64_t x0, int64_t x1, int64_t y0, int64_t y1) {
+  for (int edge = 0; edge < 3; edge++) {
+    int     a = edge, b = (edge + 1) % 3;
+    int64_t x = (t.y[b] < t.y[a]) ? x1 : x0;
+    int64_t y = (t.x[b] > t.x[a]) ? y1 : y0;
+    if (hy_ref::edge_value(t, edge, x, y) - hy_ref::edge_bias(t, edge) < 0) return false;
+  }
+  return true;
+}
+
+bool rectangle_test(const hy_ref::Triangle& t, int64_t x0, int64_t x1, int64_t y0, int64_t y1) {
+  if (t.bx1 < x0 || t.bx0 > x1 || t.by1 < y0 || t.by0 > y1) return false;
+  return corners_inside(t, x0, x1, y0, y1);
+}
+
+// Part of a piece, pixel columns [c0, c1] and rows [r0, r1]
+bool part_test(const hy_ref::Triangle& t, int64_t c0, int64_t c1, int64_t r0, int64_t r1) {
+  int64_t x0 = std::max(256 * c0 + 48, sample_at_or_above(t.bx0));
+  int64_t x1 = std::min(256 * c1 + 208, sample_at_or_below(t.bx1));
+  int64_t y0 = std::max(256 * r0 + 48, sample_at_or_above(t.by0));
+  int64_t y1 = std::min(256 * r1 + 208, sample_at_or_below(t.by1));
+  if (c0 > c1 || r0 > r1 || x0 > x1 || y0 > y1) return false;
+  return corners_inside(t, x0, x1, y0, y1);
+}
+
+bool sample_inside(const hy_ref::Triangle& t, int64_t c0, int64_t c1, int64_t r0, int64_t r1) {
+  for (int64_t row = r0; row <= r1; row++) {
+    for (int64_t column = c0; column <= c1; column++) {
+      for (int k = 0; k < 4; k++) {
+        if (hy_ref::inside(t, 256 * column + 16 * hy_ref::SAMPLE_X[k],
+                           256 * row + 16 * hy_ref::SAMPLE_Y[k])) {
+          return true;
+        }
+      }
+    }
+  }
+  return false;
+}
+
+// Candidate span of tiles or groups of span_px pixels that meets [lo, hi]
+bool span(int64_t lo, int64_t hi, int64_t span_px, int64_t count, int64_t& first, int64_t& last) {
+  first = std::max<int64_t>(0, floor_div(lo, 256 * span_px));
+  last  = std::min<int64_t>(count - 1, floor_div(hi, 256 * span_px));
+  return first <= last;
+}
+
+hy_ref::BinnedTriangle bin_triangle(const hy_ref::Desc& desc, const hy_ref::Triangle& t) {
+  const int64_t T = reference().tile_px, W = desc.width, H = desc.height;
+  int64_t tiles_x = (W + T - 1) / T, tiles_y = (H + T - 1) / T;
+  hy_ref::BinnedTriangle out{};
+  int64_t tx0, tx1, ty0, ty1;
+  if (!span(t.bx0, t.bx1, T, tiles_x, tx0, tx1) || !span(t.by0, t.by1, T, tiles_y, ty0, ty1)) return out;
+  auto rect_lo = [](int64_t first_px) { return 256 * first_px + 48; };
+  auto rect_hi = [](int64_t end_px, int64_t limit) { return 256 * (std::min(end_px, limit) - 1) + 208; };
+
+  if ((tx1 - tx0 + 1) * (ty1 - ty0 + 1) > 8) {
+    const int64_t G = 4 * T;
+    int64_t gx0, gx1, gy0, gy1;
+    out.group = true;
+    if (!span(t.bx0, t.bx1, G, (tiles_x + 3) / 4, gx0, gx1)) return out;
+    if (!span(t.by0, t.by1, G, (tiles_y + 3) / 4, gy0, gy1)) return out;
+    for (int64_t gy = gy0; gy <= gy1; gy++) {
+      for (int64_t gx = gx0; gx <= gx1; gx++) {
+        if (rectangle_test(t, rect_lo(G * gx), rect_hi(G * gx + G, W), rect_lo(G * gy),
+                           rect_hi(G * gy + G, H))) {
+          out.cells.push_back(static_cast<uint32_t>(64 * gy + gx));
+        }
+      }
+    }
+    return out;
+  }
+
+  int64_t px0 = t.bx0 >> 8, px1 = t.bx1 >> 8, py0 = t.by0 >> 8, py1 = t.by1 >> 8;
+  int64_t cx0 = t.bx0 / (256 * T), cx1 = t.bx1 / (256 * T);
+  int64_t cy0 = t.by0 / (256 * T), cy1 = t.by1 / (256 * T);
+  bool    windowed = (cx1 - cx0 <= 1) && (cy1 - cy0 <= 1);
+  int64_t wx = (cx1 != cx0) ? T * cx1 - 2 : px0;
+  int64_t wy = (cy1 != cy0) ? T * cy1 - 2 : py0;
+  for (int64_t ty = ty0; ty <= ty1; ty++) {
+    for (int64_t tx = tx0; tx <= tx1; tx++) {
+      if (!rectangle_test(t, rect_lo(T * tx), rect_hi(T * tx + T, W), rect_lo(T * ty),
+                          rect_hi(T * ty + T, H))) {
+        continue;
+      }
+      if (windowed) {
+        int64_t a0 = std::max(T * tx, px0), a1 = std::min({T * tx + T - 1, W - 1, px1});
+        int64_t b0 = std::max(T * ty, py0), b1 = std::min({T * ty + T - 1, H - 1, py1});
+        int64_t i0 = std::max(a0, wx), i1 = std::min(a1, wx + 3);
+        int64_t j0 = std::max(b0, wy), j1 = std::min(b1, wy + 3);
+        bool    pass = sample_inside(t, i0, i1, j0, j1) || part_test(t, a0, a1, b0, std::min(b1, wy - 1)) ||
+                    part_test(t, a0, a1, std::max(b0, wy + 4), b1) ||
+                    part_test(t, a0, std::min(a1, wx - 1), j0, j1) ||
+                    part_test(t, std::max(a0, wx + 4), a1, j0, j1);
+        if (!pass) continue;
+      }
+      out.cells.push_back(static_cast<uint32_t>(256 * ty + tx));
+    }
+  }
+  return out;
+}
+
+// Every triangle of the frame with at least one entry, in submission order
+std::vector<hy_ref::BinnedTriangle> bin_frame(const hy_ref::Frame& frame) {
+  std::vector<hy_ref::BinnedTriangle> out;
+  uint32_t                            seq = 0;
+  for (const hy_ref::Beat& beat : frame.beats) {
+    if (!beat.no_triangle) {
+      hy_ref::Triangle t      = hy_ref::decode_triangle(beat);
+      uint32_t         my_seq = seq++;
+      if (!t.malformed) {
+        uint32_t cull = hy_ref::decode_state(frame.states[t.state_id]).cull;
+        bool     face = t.front ? (cull & 1) : (cull & 2);
+        if (t.area != 0 && !face && !hy_ref::sample_box_empty(t, frame.desc.width, frame.desc.height)) {
+          hy_ref::BinnedTriangle binned = bin_triangle(frame.desc, t);
+          binned.seq                    = my_seq;
+          if (!binned.cells.empty()) out.push_back(binned);
+        }
+      }
+    }
+    if (beat.last) break;
+  }
+  return out;
 }
 
 // ============================================================================
@@ -81,6 +240,7 @@ class Bench {
   bool run(const hy_ref::Frame& frame, const std::string& label);
 
   uint64_t first_accept = 0, last_accept = 0, accepted = 0;
+  uint64_t tile_entries = 0, empty_entries = 0;
 
  private:
   void step();
@@ -116,7 +276,7 @@ void Bench::drive_stream(std::deque<const hy_ref::Beat*>& pending) {
 bool Bench::run(const hy_ref::Frame& frame, const std::string& label) {
   const hy_ref::Desc& desc = frame.desc;
   std::vector<Entry>  expected;
-  for (const hy_ref::BinnedTriangle& binned : hy_ref::bin_frame(reference(), frame)) {
+  for (const hy_ref::BinnedTriangle& binned : bin_frame(frame)) {
     for (uint32_t cell : binned.cells) expected.push_back({binned.seq, binned.group, cell});
   }
 
@@ -240,15 +400,54 @@ bool Bench::run(const hy_ref::Frame& frame, const std::string& label) {
                            static_cast<unsigned>(get_field(by_seq[seq]->data, 72 * vertex + 24, 24)));
       }
     }
-    Log::error("binner", format("%s triangle %u, vertices in 1/256 px%s: emitted%s, the model lists%s",
+    Log::error("binner", format("%s triangle %u, vertices in 1/256 px%s: emitted%s, the rule lists%s",
                                 label.c_str(), seq, vertices.c_str(), describe(got_entries).c_str(),
                                 describe(want_entries).c_str()));
     errors++;
   }
   if (seen.size() != expected.size()) {
-    Log::error("binner", format("%s: %zu entries emitted, the model lists %zu", label.c_str(),
+    Log::error("binner", format("%s: %zu entries emitted, the rule lists %zu", label.c_str(),
                                 seen.size(), expected.size()));
     errors++;
+  }
+
+  // Every tile where a triangle binned per tile covers a sample holds its
+  // entry, whatever the rule lists, and entries that cover none are counted
+  std::vector<std::pair<uint32_t, uint32_t>> emitted;
+  for (const Entry& entry : seen) {
+    if (entry.group || entry.seq >= by_seq.size()) continue;
+    emitted.push_back({entry.seq, entry.cell});
+    tile_entries++;
+    if (!hy_ref::covers_any_sample(reference(), desc, *by_seq[entry.seq], entry.cell % 256,
+                                   entry.cell / 256)) {
+      empty_entries++;
+    }
+  }
+  std::sort(emitted.begin(), emitted.end());
+  for (uint32_t index = 0; index < by_seq.size() && errors < 10; index++) {
+    hy_ref::Triangle t = hy_ref::decode_triangle(*by_seq[index]);
+    if (t.malformed || t.area == 0) continue;
+    if (bin_triangle(desc, t).group) continue;
+    const int64_t T = reference().tile_px;
+    int64_t       tx0, tx1, ty0, ty1;
+    if (!span(t.bx0, t.bx1, T, (desc.width + T - 1) / T, tx0, tx1)) continue;
+    if (!span(t.by0, t.by1, T, (desc.height + T - 1) / T, ty0, ty1)) continue;
+    for (int64_t ty = ty0; ty <= ty1; ty++) {
+      for (int64_t tx = tx0; tx <= tx1; tx++) {
+        uint32_t cell = static_cast<uint32_t>(256 * ty + tx);
+        if (!hy_ref::covers_any_sample(reference(), desc, *by_seq[index], static_cast<uint32_t>(tx),
+                                       static_cast<uint32_t>(ty))) {
+          continue;
+        }
+        if (std::binary_search(emitted.begin(), emitted.end(), std::make_pair(index, cell))) continue;
+        uint32_t cull = hy_ref::decode_state(frame.states[t.state_id]).cull;
+        if (t.front ? (cull & 1) : (cull & 2)) continue;
+        Log::error("binner", format("%s triangle %u covers a sample of tile (%lld, %lld) and has no entry there",
+                                    label.c_str(), index, static_cast<long long>(tx),
+                                    static_cast<long long>(ty)));
+        errors++;
+      }
+    }
   }
   printf("  %s: %ux%u, %zu beats, %zu entries, %s\n", label.c_str(), desc.width, desc.height,
          frame.beats.size(), expected.size(), errors ? "MISMATCH" : "match");
@@ -406,7 +605,7 @@ hy_ref::Frame shape_frame(Random& random, Shape shape, int count, int tile_px) {
     }
     probe.beats.assign(1, beat);
     probe.beats.back().last = true;
-    std::vector<hy_ref::BinnedTriangle> binned = hy_ref::bin_frame(reference(), probe);
+    std::vector<hy_ref::BinnedTriangle> binned = bin_frame(probe);
     if (binned.size() == 1 && classify(binned[0]) == shape) frame.beats.push_back(beat);
   }
   frame.beats.back().last = true;
@@ -436,6 +635,48 @@ bool rate_run(VerilatedContext* context, const Options& options) {
              rate, "triangles/clock", met ? "met" : "MISSED", note.c_str());
       good &= met;
     }
+  }
+  return good;
+}
+
+// ============================================================================
+// Empty entries
+// ============================================================================
+
+// Triangles with their vertices uniform in a square of the given side,
+// whose corner is uniform over a 128x128 target
+hy_ref::Frame box_frame(Random& random, double side, int triangles) {
+  hy_ref::Frame frame = empty_frame(128, 128);
+  for (int index = 0; index < triangles; index++) {
+    double corner_x = random.real() * 128;
+    double corner_y = random.real() * 128;
+    double x[3], y[3];
+    for (int vertex = 0; vertex < 3; vertex++) {
+      x[vertex] = corner_x + random.real() * side;
+      y[vertex] = corner_y + random.real() * side;
+    }
+    frame.beats.push_back(triangle(x[0], y[0], x[1], y[1], x[2], y[2], 0));
+  }
+  close_packet(frame);
+  return frame;
+}
+
+bool empty_run(VerilatedContext* context, const Options& options) {
+  Random random(options.seed);
+  bool   good = true;
+  for (int side : {8, 12, 16}) {
+    Bench       bench(context, options);
+    std::string name = format("%d-pixel boxes", side);
+    good &= bench.run(box_frame(random, side, 12000), name);
+    double share = bench.tile_entries ? 100.0 * static_cast<double>(bench.empty_entries) /
+                                            static_cast<double>(bench.tile_entries)
+                                      : 100.0;
+    bool   met   = share < 5.0;
+    printf("MEASURE %-5s %-28s %8.2f %-18s target < 5: %s, %llu of %llu tile entries\n", BUILD_NAME,
+           ("empty entries, " + name).c_str(), share, "percent", met ? "met" : "MISSED",
+           static_cast<unsigned long long>(bench.empty_entries),
+           static_cast<unsigned long long>(bench.tile_entries));
+    good &= met && bench.tile_entries > 0;
   }
   return good;
 }
@@ -477,12 +718,16 @@ int main(int argc, char** argv) {
     if (!strncmp(argument, "--triangles=", 12)) options.triangles = atoi(argument + 12);
     if (!strcmp(argument, "--backpressure")) options.backpressure = true;
     if (!strcmp(argument, "--rate")) options.rate = true;
+    if (!strcmp(argument, "--empty")) options.empty = true;
   }
 
-  bool good = options.rate ? rate_run(context.get(), options) : random_run(context.get(), options);
+  bool good = options.rate    ? rate_run(context.get(), options)
+              : options.empty ? empty_run(context.get(), options)
+                              : random_run(context.get(), options);
   good      = good && Log::errors() == 0;
-  printf("%s %s binner seed %llu%s%s, %d error(s)\n", good ? "PASS" : "FAIL", BUILD_NAME,
+  printf("%s %s binner seed %llu%s%s%s, %d error(s)\n", good ? "PASS" : "FAIL", BUILD_NAME,
          static_cast<unsigned long long>(options.seed), options.rate ? ", rate" : "",
+         options.empty ? ", empty entries" : "",
          options.backpressure ? ", backpressure" : "", Log::errors());
   return good ? 0 : 1;
 }

@@ -27,13 +27,14 @@ $(foreach b,$(BUILDS),$(eval $(call BN_BUILD,$(b))))
 BN_BINS := $(foreach b,$(BUILDS),$(BN_OUT)/$(b)/tb_binner)
 
 # Random frames with the stream and the list manager side never stalling,
-# then with random stalls on both, then the rate run by triangle shape. A
-# run named in the known-issue list is reported but does not fail the target.
+# then with random stalls on both, the rate run by triangle shape, and the
+# share of entries that cover no sample. A run named in the known-issue list
+# is reported but does not fail the target.
 test-binner: $(BN_BINS)
 	@fail=0; \
 	for b in $(BUILDS); do \
 	  bin=$(BN_OUT)/$$b/tb_binner; \
-	  for run in $(foreach s,$(BN_SEEDS),seed$(s):--seed=$(s) bp$(s):--seed=$(s)+--backpressure) rate:--rate; do \
+	  for run in $(foreach s,$(BN_SEEDS),seed$(s):--seed=$(s) bp$(s):--seed=$(s)+--backpressure) rate:--rate empty:--empty; do \
 	    name=$${run%%:*}; args=$$(echo $${run#*:} | tr + ' '); \
 	    if $$bin $$args $(BN_RUN) > $$bin.$$name.log 2>&1; then \
 	      echo "PASS $$b binner $$name"; \
