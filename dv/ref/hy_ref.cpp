@@ -272,8 +272,8 @@ bool sample_box_empty(const Triangle& t, uint32_t width, uint32_t height) {
   return true;
 }
 
-bool rect_test(const Triangle& t, int64_t x0, int64_t x1, int64_t y0, int64_t y1) {
-  if (t.bx1 < x0 || t.bx0 > x1 || t.by1 < y0 || t.by0 > y1) return false;
+// Each edge at the rectangle corner that maximizes it
+static bool corners_inside(const Triangle& t, int64_t x0, int64_t x1, int64_t y0, int64_t y1) {
   for (int e = 0; e < 3; e++) {
     int a = e;
     int b = (e + 1) % 3;
@@ -282,6 +282,11 @@ bool rect_test(const Triangle& t, int64_t x0, int64_t x1, int64_t y0, int64_t y1
     if (edge_value(t, e, cx, cy) - edge_bias(t, e) < 0) return false;
   }
   return true;
+}
+
+bool rect_test(const Triangle& t, int64_t x0, int64_t x1, int64_t y0, int64_t y1) {
+  if (t.bx1 < x0 || t.bx0 > x1 || t.by1 < y0 || t.by0 > y1) return false;
+  return corners_inside(t, x0, x1, y0, y1);
 }
 
 // ============================================================================
@@ -566,6 +571,46 @@ struct Binned {
   std::vector<uint32_t> groups;  // 64*gy+gx
 };
 
+// ============================================================================
+// Sample window parts
+// ============================================================================
+
+// Sample offsets within a pixel, the same four on either axis
+static const int64_t SAMPLE_OFFSETS[4] = {48, 80, 176, 208};
+
+// Nearest sample coordinate at or above v
+static int64_t snap_up(int64_t v) {
+  int64_t p = floor_div(v, 256);
+  for (int64_t o : SAMPLE_OFFSETS)
+    if (256 * p + o >= v) return 256 * p + o;
+  return 256 * (p + 1) + SAMPLE_OFFSETS[0];
+}
+
+// Nearest sample coordinate at or below v
+static int64_t snap_down(int64_t v) {
+  int64_t p = floor_div(v, 256);
+  for (int i = 3; i >= 0; i--)
+    if (256 * p + SAMPLE_OFFSETS[i] <= v) return 256 * p + SAMPLE_OFFSETS[i];
+  return 256 * (p - 1) + SAMPLE_OFFSETS[3];
+}
+
+struct SnappedBox {
+  int64_t x0, x1, y0, y1;
+};
+
+// Corner test of part columns [c0, c1] by rows [r0, r1], on its sample
+// rectangle clipped to the snapped box
+static bool part_test(const Triangle& t, const SnappedBox& box, int64_t c0, int64_t c1,
+                      int64_t r0, int64_t r1) {
+  if (c0 > c1 || r0 > r1) return false;
+  int64_t x0 = std::max(256 * c0 + 48, box.x0);
+  int64_t x1 = std::min(256 * c1 + 208, box.x1);
+  int64_t y0 = std::max(256 * r0 + 48, box.y0);
+  int64_t y1 = std::min(256 * r1 + 208, box.y1);
+  if (x0 > x1 || y0 > y1) return false;
+  return corners_inside(t, x0, x1, y0, y1);
+}
+
 static Binned bin_triangle(const Geometry& g, const Triangle& t) {
   Binned out;
   uint32_t tx0, tx1, ty0, ty1;
@@ -602,6 +647,7 @@ static Binned bin_triangle(const Geometry& g, const Triangle& t) {
   bool    windowed = (cx1 - cx0 <= 1) && (cy1 - cy0 <= 1);
   int64_t wx = (cx1 != cx0) ? T * cx1 - 2 : px0;
   int64_t wy = (cy1 != cy0) ? T * cy1 - 2 : py0;
+  SnappedBox snapped = {snap_up(t.bx0), snap_down(t.bx1), snap_up(t.by0), snap_down(t.by1)};
 
   // Tile level
   for (uint32_t ty = ty0; ty <= ty1; ty++)
@@ -612,12 +658,23 @@ static Binned bin_triangle(const Geometry& g, const Triangle& t) {
       int64_t y1 = g.rect_hi(g.tile_px * (ty + 1), g.height);
       if (!rect_test(t, x0, x1, y0, y1)) continue;
       if (windowed) {
-        int64_t piece_x0 = std::max<int64_t>(T * tx, px0);
-        int64_t piece_x1 = std::min<int64_t>({T * tx + T - 1, (int64_t)g.width - 1, px1});
-        int64_t piece_y0 = std::max<int64_t>(T * ty, py0);
-        int64_t piece_y1 = std::min<int64_t>({T * ty + T - 1, (int64_t)g.height - 1, py1});
-        bool in_window = piece_x0 >= wx && piece_x1 <= wx + 3 && piece_y0 >= wy && piece_y1 <= wy + 3;
-        if (in_window && !tile_has_sample(g, t, tx, ty, px0, px1, py0, py1)) continue;
+        int64_t a0 = std::max<int64_t>(T * tx, px0);
+        int64_t a1 = std::min<int64_t>({T * tx + T - 1, (int64_t)g.width - 1, px1});
+        int64_t b0 = std::max<int64_t>(T * ty, py0);
+        int64_t b1 = std::min<int64_t>({T * ty + T - 1, (int64_t)g.height - 1, py1});
+
+        // Parts 4 and 5 take the row range of part 1 even when its columns
+        // are empty, as when the target edge cuts the window off. The five
+        // parts then always cover the piece.
+        int64_t w_c0 = std::max(a0, wx), w_c1 = std::min(a1, wx + 3);
+        int64_t w_r0 = std::max(b0, wy), w_r1 = std::min(b1, wy + 3);
+
+        bool keep = part_test(t, snapped, a0, a1, b0, std::min(b1, wy - 1)) ||
+                    part_test(t, snapped, a0, a1, std::max(b0, wy + 4), b1) ||
+                    part_test(t, snapped, a0, std::min(a1, wx - 1), w_r0, w_r1) ||
+                    part_test(t, snapped, std::max(a0, wx + 4), a1, w_r0, w_r1) ||
+                    tile_has_sample(g, t, tx, ty, w_c0, w_c1, w_r0, w_r1);
+        if (!keep) continue;
       }
       out.tiles.push_back(256 * ty + tx);
     }

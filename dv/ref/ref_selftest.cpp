@@ -545,10 +545,12 @@ static void test_sample_window() {
     CHECK(listed_tiles(large, d, beat) == std::set<uint32_t>({0}));
     CHECK_EQ(check_window(large, d, beat), 0);
 
-    // Longer than the window, so the tile test alone decides
+    // Longer than the window and wider near the top, so it covers a sample
+    // of tile (1, 0) in part 1
     Beat longer = triangle_beat(px256(31.75), px256(10.0), 0, px256(32.25), px256(10.1), 0,
                                 px256(31.8), px256(20.9), 0, 0);
-    CHECK(listed_tiles(large, d, longer).count(0));
+    CHECK(covered_samples(large, d, decode_triangle(longer), 1, 0) > 0);
+    CHECK(listed_tiles(large, d, longer) == std::set<uint32_t>({0, 1}));
     check_window(large, d, longer);
   }
 
@@ -591,6 +593,451 @@ static void test_sample_window() {
     }
     std::printf("info: %d px tiles, sample window sweep lists %d tiles without a covered sample\n",
                 b.tile_px, listed_empty);
+  }
+}
+
+// ============================================================================
+// Sample window parts
+// ============================================================================
+
+// The checks below use their own edge arithmetic on the raw stream
+// coordinates and their own sample pattern, apart from the model's
+static const int PATTERN_X[4] = {5, 13, 3, 11};
+static const int PATTERN_Y[4] = {3, 5, 11, 13};
+
+struct RawTriangle {
+  int64_t x[3], y[3];
+  int64_t bx0, bx1, by0, by1;
+  bool    flat;
+};
+
+static RawTriangle raw_triangle(int64_t x0, int64_t y0, int64_t x1, int64_t y1, int64_t x2,
+                                int64_t y2) {
+  RawTriangle r = {{x0, x1, x2}, {y0, y1, y2}, 0, 0, 0, 0, false};
+  int64_t area = (x1 - x0) * (y2 - y0) - (x2 - x0) * (y1 - y0);
+  if (area < 0) {
+    std::swap(r.x[1], r.x[2]);
+    std::swap(r.y[1], r.y[2]);
+  }
+  r.flat = area == 0;
+  r.bx0  = std::min({x0, x1, x2});
+  r.bx1  = std::max({x0, x1, x2});
+  r.by0  = std::min({y0, y1, y2});
+  r.by1  = std::max({y0, y1, y2});
+  return r;
+}
+
+static Beat raw_beat(const int64_t v[6]) {
+  return triangle_beat((uint32_t)v[0], (uint32_t)v[1], 0, (uint32_t)v[2], (uint32_t)v[3], 0,
+                       (uint32_t)v[4], (uint32_t)v[5], 0, 0);
+}
+
+static bool raw_edge(const RawTriangle& r, int e, int64_t x, int64_t y) {
+  int a = e, b = (e + 1) % 3;
+  int64_t value = (r.x[b] - r.x[a]) * (y - r.y[a]) - (r.y[b] - r.y[a]) * (x - r.x[a]);
+  bool top_left = (r.y[b] == r.y[a] && r.x[b] > r.x[a]) || r.y[b] < r.y[a];
+  return value - (top_left ? 0 : 1) >= 0;
+}
+
+static bool raw_inside(const RawTriangle& r, int64_t x, int64_t y) {
+  return !r.flat && raw_edge(r, 0, x, y) && raw_edge(r, 1, x, y) && raw_edge(r, 2, x, y);
+}
+
+static bool raw_rect(const RawTriangle& r, int64_t x0, int64_t x1, int64_t y0, int64_t y1) {
+  if (r.bx1 < x0 || r.bx0 > x1 || r.by1 < y0 || r.by0 > y1) return false;
+  for (int e = 0; e < 3; e++) {
+    int a = e, b = (e + 1) % 3;
+    int64_t cx = (r.y[b] < r.y[a]) ? x1 : x0;
+    int64_t cy = (r.x[b] > r.x[a]) ? y1 : y0;
+    if (!raw_edge(r, e, cx, cy)) return false;
+  }
+  return true;
+}
+
+// Covered sample in pixels [c0, c1] x [r0, r1]. A sample outside the box
+// is outside the triangle, so the caller may clip to the box.
+static bool raw_covers(const RawTriangle& r, int64_t c0, int64_t c1, int64_t r0, int64_t r1) {
+  for (int64_t y = r0; y <= r1; y++)
+    for (int64_t x = c0; x <= c1; x++)
+      for (int k = 0; k < 4; k++)
+        if (raw_inside(r, 256 * x + 16 * PATTERN_X[k], 256 * y + 16 * PATTERN_Y[k])) return true;
+  return false;
+}
+
+static bool raw_tile_covered(const RawTriangle& r, int T, uint32_t W, uint32_t H, uint32_t tile) {
+  int64_t tx = tile % 256, ty = tile / 256;
+  int64_t c0 = std::max<int64_t>(T * tx, r.bx0 >> 8);
+  int64_t c1 = std::min<int64_t>({T * tx + T - 1, (int64_t)W - 1, r.bx1 >> 8});
+  int64_t r0 = std::max<int64_t>(T * ty, r.by0 >> 8);
+  int64_t r1 = std::min<int64_t>({T * ty + T - 1, (int64_t)H - 1, r.by1 >> 8});
+  return raw_covers(r, c0, c1, r0, r1);
+}
+
+// Every tile of the target holding a covered sample
+static std::set<uint32_t> raw_covered_tiles(const RawTriangle& r, int T, uint32_t W, uint32_t H) {
+  std::set<uint32_t> tiles;
+  int64_t c1 = std::min<int64_t>((int64_t)W - 1, r.bx1 >> 8);
+  int64_t r1 = std::min<int64_t>((int64_t)H - 1, r.by1 >> 8);
+  for (int64_t y = r.by0 >> 8; y <= r1; y++)
+    for (int64_t x = r.bx0 >> 8; x <= c1; x++)
+      if (raw_covers(r, x, x, y, y)) tiles.insert((uint32_t)(256 * (y / T) + x / T));
+  return tiles;
+}
+
+// Sample box holds no sample of the target
+static bool raw_box_empty(const RawTriangle& r, uint32_t W, uint32_t H) {
+  for (int k = 0; k < 4; k++) {
+    bool in_x = false, in_y = false;
+    for (int64_t x = r.bx0 >> 8; x <= (r.bx1 >> 8) && x < W; x++) {
+      int64_t s = 256 * x + 16 * PATTERN_X[k];
+      in_x |= s >= r.bx0 && s <= r.bx1;
+    }
+    for (int64_t y = r.by0 >> 8; y <= (r.by1 >> 8) && y < H; y++) {
+      int64_t s = 256 * y + 16 * PATTERN_Y[k];
+      in_y |= s >= r.by0 && s <= r.by1;
+    }
+    if (in_x && in_y) return false;
+  }
+  return true;
+}
+
+static bool raw_windowed(const RawTriangle& r, int T) {
+  int64_t span = 256LL * T;
+  return r.bx1 / span - r.bx0 / span <= 1 && r.by1 / span - r.by0 / span <= 1;
+}
+
+// Tiles that pass the tile test, where a windowed triangle whose piece lies
+// inside the window also needs a covered sample of the piece. The part rule
+// lists a subset. Sets group when the triangle goes to group lists instead.
+static std::set<uint32_t> coarse_tiles(const RawTriangle& r, int T, uint32_t W, uint32_t H,
+                                       bool& group) {
+  std::set<uint32_t> tiles;
+  group = false;
+  if (r.flat || raw_box_empty(r, W, H)) return tiles;
+
+  int64_t span    = 256LL * T;
+  int64_t tiles_x = (W + T - 1) / T, tiles_y = (H + T - 1) / T;
+  int64_t tx0 = r.bx0 / span, tx1 = std::min(r.bx1 / span, tiles_x - 1);
+  int64_t ty0 = r.by0 / span, ty1 = std::min(r.by1 / span, tiles_y - 1);
+  if (tx0 > tx1 || ty0 > ty1) return tiles;
+  if ((tx1 - tx0 + 1) * (ty1 - ty0 + 1) > 8) {
+    group = true;
+    return tiles;
+  }
+
+  int64_t px0 = r.bx0 >> 8, px1 = r.bx1 >> 8, py0 = r.by0 >> 8, py1 = r.by1 >> 8;
+  int64_t wx = (r.bx1 / span != r.bx0 / span) ? T * (r.bx1 / span) - 2 : px0;
+  int64_t wy = (r.by1 / span != r.by0 / span) ? T * (r.by1 / span) - 2 : py0;
+  for (int64_t ty = ty0; ty <= ty1; ty++)
+    for (int64_t tx = tx0; tx <= tx1; tx++) {
+      int64_t x0 = span * tx + 48, x1 = 256 * (std::min<int64_t>(T * tx + T, W) - 1) + 208;
+      int64_t y0 = span * ty + 48, y1 = 256 * (std::min<int64_t>(T * ty + T, H) - 1) + 208;
+      if (!raw_rect(r, x0, x1, y0, y1)) continue;
+      if (raw_windowed(r, T)) {
+        int64_t a0 = std::max<int64_t>(T * tx, px0);
+        int64_t a1 = std::min<int64_t>({T * tx + T - 1, (int64_t)W - 1, px1});
+        int64_t b0 = std::max<int64_t>(T * ty, py0);
+        int64_t b1 = std::min<int64_t>({T * ty + T - 1, (int64_t)H - 1, py1});
+        bool in_window = a0 >= wx && a1 <= wx + 3 && b0 >= wy && b1 <= wy + 3;
+        if (in_window && !raw_covers(r, a0, a1, b0, b1)) continue;
+      }
+      tiles.insert((uint32_t)(256 * ty + tx));
+    }
+  return tiles;
+}
+
+// Nearest sample coordinate inward from v on one axis, by scanning the
+// sample positions of the pixels around it
+static int64_t raw_snap(int64_t v, const int pattern[4], bool up) {
+  int64_t best = up ? INT64_MAX : INT64_MIN;
+  for (int64_t p = (v >> 8) - 1; p <= (v >> 8) + 1; p++)
+    for (int k = 0; k < 4; k++) {
+      int64_t s = 256 * p + 16 * pattern[k];
+      if (up && s >= v) best = std::min(best, s);
+      if (!up && s <= v) best = std::max(best, s);
+    }
+  return best;
+}
+
+// Tiles of the part rule, with each pixel of a piece sorted into its
+// part and each part taken as the span of its pixels
+static std::set<uint32_t> part_rule_tiles(const RawTriangle& r, int T, uint32_t W,
+                                          uint32_t H, bool& group) {
+  std::set<uint32_t> tiles = coarse_tiles(r, T, W, H, group);
+  if (group || !raw_windowed(r, T)) return tiles;
+
+  int64_t span = 256LL * T;
+  int64_t px0 = r.bx0 >> 8, px1 = r.bx1 >> 8, py0 = r.by0 >> 8, py1 = r.by1 >> 8;
+  int64_t wx = (r.bx1 / span != r.bx0 / span) ? T * (r.bx1 / span) - 2 : px0;
+  int64_t wy = (r.by1 / span != r.by0 / span) ? T * (r.by1 / span) - 2 : py0;
+  int64_t sx0 = raw_snap(r.bx0, PATTERN_X, true), sx1 = raw_snap(r.bx1, PATTERN_X, false);
+  int64_t sy0 = raw_snap(r.by0, PATTERN_Y, true), sy1 = raw_snap(r.by1, PATTERN_Y, false);
+
+  // Every coarse tile passes the tile test
+  std::set<uint32_t> kept;
+  for (uint32_t tile : tiles) {
+    int64_t tx = tile % 256, ty = tile / 256;
+    int64_t a0 = std::max<int64_t>(T * tx, px0);
+    int64_t a1 = std::min<int64_t>({T * tx + T - 1, (int64_t)W - 1, px1});
+    int64_t b0 = std::max<int64_t>(T * ty, py0);
+    int64_t b1 = std::min<int64_t>({T * ty + T - 1, (int64_t)H - 1, py1});
+
+    int64_t c0[6], c1[6], r0[6], r1[6];
+    for (int part = 0; part < 6; part++) {
+      c0[part] = r0[part] = INT64_MAX;
+      c1[part] = r1[part] = INT64_MIN;
+    }
+    bool hit = false;
+    for (int64_t y = b0; y <= b1; y++)
+      for (int64_t x = a0; x <= a1; x++) {
+        bool in_columns = x >= wx && x <= wx + 3;
+        bool in_rows    = y >= wy && y <= wy + 3;
+        int  part       = (in_columns && in_rows) ? 1
+                          : (y < wy)                ? 2
+                          : (y > wy + 3)            ? 3
+                          : (x < wx)                ? 4
+                                                    : 5;
+        if (part == 1) {
+          hit = hit || raw_covers(r, x, x, y, y);
+          continue;
+        }
+        c0[part] = std::min(c0[part], x);
+        c1[part] = std::max(c1[part], x);
+        r0[part] = std::min(r0[part], y);
+        r1[part] = std::max(r1[part], y);
+      }
+    for (int part = 2; part <= 5 && !hit; part++) {
+      if (c0[part] > c1[part]) continue;
+      int64_t x0 = std::max(256 * c0[part] + 48, sx0), x1 = std::min(256 * c1[part] + 208, sx1);
+      int64_t y0 = std::max(256 * r0[part] + 48, sy0), y1 = std::min(256 * r1[part] + 208, sy1);
+      hit = x0 <= x1 && y0 <= y1 && raw_rect(r, x0, x1, y0, y1);
+    }
+    if (hit) kept.insert(tile);
+  }
+  return kept;
+}
+
+static std::set<uint32_t> model_tiles(const Build& b, uint32_t W, uint32_t H, const int64_t v[6]) {
+  return listed_tiles(b, make_desc(W, H), raw_beat(v));
+}
+
+static void test_window_parts() {
+  Build large = large_build();
+  Build small = small_build();
+  bool  group = false;
+
+  // Tile (1, 1) of a 512x512 target drops. Hypotenuse x + y <= 16486 passes
+  // the tile corner (8240, 8240), misses part 1, pixels [32, 33] squared
+  // (lowest sample sum 16384 + 128 = 16512), and fails parts 3 and 5 at
+  // 8240 + 8752 = 16992.
+  {
+    const int64_t v[6] = {5120, 5120, 11366, 5120, 5120, 11366};
+    RawTriangle r = raw_triangle(v[0], v[1], v[2], v[3], v[4], v[5]);
+    CHECK(raw_rect(r, 8240, 16336, 8240, 16336));
+    CHECK(!raw_tile_covered(r, 32, 512, 512, 257));
+    CHECK(!raw_rect(r, 8240, 11344, 8752, 11344));
+    CHECK(coarse_tiles(r, 32, 512, 512, group) == std::set<uint32_t>({0, 1, 256, 257}));
+    CHECK(model_tiles(large, 512, 512, v) == std::set<uint32_t>({0, 1, 256}));
+  }
+
+  // Mirror image on the small build, tile (0, 0) drops. Hypotenuse
+  // x + y >= 8090 passes the tile corner (4048, 4048), misses part 1, pixels
+  // [14, 15] squared (highest sample sum 7680 + 384 = 8064), and fails parts
+  // 2 and 4 at 4048 + 3536 = 7584.
+  {
+    const int64_t v[6] = {7168, 7168, 922, 7168, 7168, 922};
+    RawTriangle r = raw_triangle(v[0], v[1], v[2], v[3], v[4], v[5]);
+    CHECK(raw_rect(r, 48, 4048, 48, 4048));
+    CHECK(!raw_tile_covered(r, 16, 64, 64, 0));
+    CHECK(!raw_rect(r, 944, 4048, 944, 3536));
+    CHECK(coarse_tiles(r, 16, 64, 64, group) == std::set<uint32_t>({0, 1, 256, 257}));
+    CHECK(model_tiles(small, 64, 64, v) == std::set<uint32_t>({1, 256, 257}));
+  }
+
+  // The snap drops tile (1, 0). Inside the edge from (102, 256) to
+  // (4250, 2330) means 2*(y - 256) > x - 102. Part 3, column 16 by rows
+  // [5, 9], has its corner at (4144, sy1 = 2256), where 4000 < 4042.
+  // Unsnapped, y1 = 2330 would give 4148 and pass.
+  {
+    const int64_t v[6] = {102, 256, 4250, 2330, 102, 2330};
+    RawTriangle r = raw_triangle(v[0], v[1], v[2], v[3], v[4], v[5]);
+    CHECK(raw_rect(r, 4144, 8144, 48, 4048));
+    CHECK(!raw_tile_covered(r, 16, 64, 64, 1));
+    CHECK(!raw_rect(r, 4144, 4176, 1328, 2256));
+    CHECK(raw_rect(r, 4144, 4176, 1328, 2330));
+    CHECK(coarse_tiles(r, 16, 64, 64, group) == std::set<uint32_t>({0, 1}));
+    CHECK(model_tiles(small, 64, 64, v) == std::set<uint32_t>({0}));
+  }
+
+  // A 13x20 target cuts off the window columns [14, 17], so part 1 of tile
+  // (0, 0) has no columns and part 4 keeps its rows [2, 5]. Part 3 fails,
+  // because the hypotenuse y = 640 + 0.7*(x - 2688) lies at 1054 for
+  // x = 3280, above the corner row 1584. Part 4 keeps the covered tile.
+  {
+    const int64_t v[6] = {2688, 640, 5248, 640, 5248, 2432};
+    RawTriangle r = raw_triangle(v[0], v[1], v[2], v[3], v[4], v[5]);
+    CHECK(raw_tile_covered(r, 16, 13, 20, 0));
+    CHECK(!raw_covers(r, 10, 12, 6, 9));
+    CHECK(!raw_rect(r, 2736, 3280, 1584, 2384));
+    CHECK(model_tiles(small, 13, 20, v) == std::set<uint32_t>({0}));
+  }
+}
+
+// Small random triangles on odd target sizes, both tile sizes. Every tile
+// with a covered sample is listed, the list is a subset of the coarse list,
+// a triangle that is not windowed keeps the coarse list, and the list matches
+// the part rule as computed above.
+static void test_window_parts_random() {
+  std::mt19937_64 rng(23);
+  auto uniform = [&rng](int64_t lo, int64_t hi) {
+    return lo + (int64_t)(rng() % (uint64_t)(hi - lo + 1));
+  };
+
+  for (const Build& b : {large_build(), small_build()}) {
+    const int T = b.tile_px;
+    uint64_t triangles = 0, windowed = 0, missed = 0, extra = 0, changed = 0, dropped = 0;
+    uint64_t group_wrong = 0, differ = 0;
+    for (int frame = 0; frame < 300; frame++) {
+      uint32_t W = 2 * (uint32_t)uniform(T / 4, 6 * T) + 1;
+      uint32_t H = 2 * (uint32_t)uniform(T / 4, 6 * T) + 1;
+      Frame f = make_frame(W, H);
+      std::vector<RawTriangle> raws;
+
+      for (int i = 0; i < 400; i++) {
+        // Anchor on a tile boundary, on the target edge or anywhere
+        int64_t ax, ay;
+        int where = (int)uniform(0, 3);
+        if (where == 0) {
+          ax = 256 * T * uniform(0, W / T + 1) + uniform(-768, 768);
+          ay = 256 * T * uniform(0, H / T + 1) + uniform(-768, 768);
+        } else if (where == 1) {
+          ax = 256 * (int64_t)W + uniform(-1024, 512);
+          ay = uniform(0, 256 * (int64_t)H + 512);
+        } else {
+          ax = uniform(0, 256 * (int64_t)W + 512);
+          ay = uniform(0, 256 * (int64_t)H + 512);
+        }
+
+        int64_t size = uniform(64, (i % 4 == 0) ? 512 * T : 256 * 6);
+        int64_t v[6];
+        for (int k = 0; k < 3; k++) {
+          v[2 * k]     = std::max<int64_t>(0, ax + uniform(-size / 2, size / 2));
+          v[2 * k + 1] = std::max<int64_t>(0, ay + uniform(-size / 2, size / 2));
+        }
+        if (i % 5 == 0) {
+          v[4] = (v[0] + v[2]) / 2 + uniform(-24, 24);
+          v[5] = (v[1] + v[3]) / 2 + uniform(-24, 24);
+          v[4] = std::max<int64_t>(0, v[4]);
+          v[5] = std::max<int64_t>(0, v[5]);
+        }
+        f.beats.push_back(raw_beat(v));
+        raws.push_back(raw_triangle(v[0], v[1], v[2], v[3], v[4], v[5]));
+      }
+      finish(f);
+
+      std::vector<const BinnedTriangle*> by_seq(raws.size(), nullptr);
+      std::vector<BinnedTriangle> lists = bin_frame(b, f);
+      for (const BinnedTriangle& entry : lists) by_seq[entry.seq] = &entry;
+
+      for (size_t s = 0; s < raws.size(); s++) {
+        const RawTriangle& r = raws[s];
+        bool coarse_group = false;
+        std::set<uint32_t> coarse = coarse_tiles(r, T, W, H, coarse_group);
+        const BinnedTriangle* binned = by_seq[s];
+        std::set<uint32_t> listed;
+        if (binned && !binned->group) listed.insert(binned->cells.begin(), binned->cells.end());
+        if (coarse_group) {
+          if (binned && !binned->group) group_wrong++;
+          continue;
+        }
+        if (binned && binned->group) group_wrong++;
+
+        triangles++;
+        bool is_windowed = raw_windowed(r, T);
+        windowed += is_windowed;
+        for (uint32_t tile : raw_covered_tiles(r, T, W, H)) missed += listed.count(tile) == 0;
+        for (uint32_t tile : listed) extra += coarse.count(tile) == 0;
+        if (!is_windowed && listed != coarse) changed++;
+        if (is_windowed) dropped += coarse.size() - std::min(coarse.size(), listed.size());
+        bool part_group = false;
+        if (listed != part_rule_tiles(r, T, W, H, part_group)) {
+          if (!differ)
+            std::printf("first difference: %d px tiles, %ux%u, (%lld, %lld) (%lld, %lld)"
+                        " (%lld, %lld)\n",
+                        T, W, H, (long long)r.x[0], (long long)r.y[0], (long long)r.x[1],
+                        (long long)r.y[1], (long long)r.x[2], (long long)r.y[2]);
+          differ++;
+        }
+      }
+    }
+    CHECK_EQ(missed, 0);
+    CHECK_EQ(extra, 0);
+    CHECK_EQ(changed, 0);
+    CHECK_EQ(differ, 0);
+    CHECK_EQ(group_wrong, 0);
+    CHECK(dropped > 0);
+    std::printf("info: %d px tiles, %llu random triangles (%llu windowed), part tests drop %llu"
+                " coarse tiles\n",
+                T, (unsigned long long)triangles, (unsigned long long)windowed,
+                (unsigned long long)dropped);
+  }
+}
+
+// Share of tile entries without a covered sample on small random triangles,
+// 12,000 per frame on a 128x128 target, vertices uniform in a box whose
+// corner is uniform over the target. The requirement is under 5 percent.
+static void test_empty_share() {
+  for (const Build& b : {large_build(), small_build()}) {
+    const int T = b.tile_px;
+    for (int box_px : {8, 12, 16})
+      for (uint64_t seed = 1; seed <= 3; seed++) {
+        std::mt19937_64 rng(seed);
+        Frame f = make_frame(128, 128);
+        std::vector<RawTriangle> raws;
+        const int64_t span = 256LL * box_px;
+        for (int i = 0; i < 12000; i++) {
+          int64_t cx = (int64_t)(rng() % (256 * 128));
+          int64_t cy = (int64_t)(rng() % (256 * 128));
+          int64_t v[6];
+          for (int k = 0; k < 3; k++) {
+            v[2 * k]     = cx + (int64_t)(rng() % (uint64_t)(span + 1));
+            v[2 * k + 1] = cy + (int64_t)(rng() % (uint64_t)(span + 1));
+          }
+          f.beats.push_back(raw_beat(v));
+          raws.push_back(raw_triangle(v[0], v[1], v[2], v[3], v[4], v[5]));
+        }
+        finish(f);
+
+        uint64_t entries = 0, empty = 0, coarse_entries = 0, coarse_empty = 0, groups = 0;
+        for (const BinnedTriangle& binned : bin_frame(b, f)) {
+          if (binned.group) {
+            groups++;
+            continue;
+          }
+          for (uint32_t tile : binned.cells) {
+            entries++;
+            empty += !raw_tile_covered(raws[binned.seq], T, 128, 128, tile);
+          }
+        }
+        for (const RawTriangle& r : raws) {
+          bool group = false;
+          for (uint32_t tile : coarse_tiles(r, T, 128, 128, group)) {
+            coarse_entries++;
+            coarse_empty += !raw_tile_covered(r, T, 128, 128, tile);
+          }
+        }
+
+        double share  = entries ? 100.0 * (double)empty / (double)entries : 100.0;
+        double coarse =
+            coarse_entries ? 100.0 * (double)coarse_empty / (double)coarse_entries : 100.0;
+        CHECK_EQ(groups, 0);
+        CHECK(entries > 0);
+        CHECK(share < 5.0);
+        std::printf("info: %d px tiles, %2d px boxes, seed %llu: %llu of %llu tile entries cover no"
+                    " sample, %.2f %% (without part tests %.2f %%)\n",
+                    T, box_px, (unsigned long long)seed, (unsigned long long)empty,
+                    (unsigned long long)entries, share, coarse);
+      }
   }
 }
 
@@ -1004,6 +1451,9 @@ int main() {
   test_sample_box();
   test_binning();
   test_sample_window();
+  test_window_parts();
+  test_window_parts_random();
+  test_empty_share();
   test_mesh(13, 11, false);
   test_mesh(3, 2, true);
   test_ordering();
