@@ -246,8 +246,8 @@ Part  Columns                               Rows
 1     ``[max(a0, wx), min(a1, wx + 3)]``    ``[max(b0, wy), min(b1, wy + 3)]``
 2     ``[a0, a1]``                          ``[b0, min(b1, wy - 1)]``
 3     ``[a0, a1]``                          ``[max(b0, wy + 4), b1]``
-4     ``[a0, min(a1, wx - 1)]``             the rows of part 1
-5     ``[max(a0, wx + 4), a1]``             the rows of part 1
+4     ``[a0, min(a1, wx - 1)]``             ``[max(b0, wy), min(b1, wy + 3)]``
+5     ``[max(a0, wx + 4), a1]``             ``[max(b0, wy), min(b1, wy + 3)]``
 ====  ====================================  ====================================
 
 A windowed triangle is listed in a candidate tile when it passes the tile test
