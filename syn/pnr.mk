@@ -57,6 +57,7 @@ PNR_TABLE_hy_list_manager_wr_small     := hy_list_manager_wr small
 # Binner, setup and rasterizer parts
 PNR_TABLE_hy_binner_front       := hy_binner_front large
 PNR_TABLE_hy_binner_window      := hy_binner_window large
+PNR_TABLE_hy_binner_band        := hy_binner_band large
 PNR_TABLE_hy_binner_desc        := hy_binner_desc large
 PNR_TABLE_hy_binner_walk        := hy_binner_walk large
 PNR_TABLE_hy_binner_emit        := hy_binner_emit large
