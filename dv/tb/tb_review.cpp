@@ -1020,6 +1020,203 @@ bool review_dr25(TestContext& test) {
   return good && Log::errors() == 0;
 }
 
+// ============================================================================
+// RAM buffer review
+// ============================================================================
+
+// Square [x, x + side) x [y, y + side) as two triangles at one depth
+void square(hy_ref::Frame& frame, double x, double y, double side, uint32_t z, uint32_t state,
+            std::vector<size_t>* beats = nullptr) {
+  size_t upper = add_beat(frame, triangle(x, y, z, x + side, y, z, x + side, y + side, z, state));
+  size_t lower = add_beat(frame, triangle(x, y, z, x + side, y + side, z, x, y + side, z, state));
+  if (beats) beats->insert(beats->end(), {upper, lower});
+}
+
+// Shader traffic of the DR-26 tiles and the writeback of the oldest one.
+// Tiles are numbered along the single row of the target.
+struct RamTurnProbe {
+  int      tile_px    = 0;
+  int      owner      = 0;
+  int      waiting    = 0;
+  int      claiming   = 0;
+  uint32_t late_state = 0;
+
+  uint64_t color_bytes    = 0;
+  uint64_t ds_bytes       = 0;
+  uint64_t first_write    = 0;
+  uint64_t owner_written  = 0;
+  uint64_t late_requests  = 0;
+  uint64_t late_responses = 0;
+  uint64_t first_late     = 0;
+  uint64_t last_late      = 0;
+  uint64_t last_response  = 0;
+  uint64_t before_claim   = 0;
+  uint64_t first_claim    = 0;
+  bool     timed_out      = false;
+
+  int  tile_of(const ShaderRequest& request) const { return static_cast<int>(request.x) / tile_px; }
+  bool late(const ShaderRequest& request) const {
+    return tile_of(request) == waiting && request.state_id == late_state;
+  }
+};
+
+// One DR-26 frame on a single row of tiles. Tiles R, R + S and R + 2S render
+// into the same tile RAMs, with S = tile_buffers(). Tile R and the even tiles
+// before it are heavy, and every other tile gets one small triangle. The tile
+// before R + 2S also gets load 8x8 squares, which delay tile R + 2S's first
+// quad.
+bool dr26_frame(TestContext& test, bool store, int slot, int load) {
+  Harness&  harness = test.harness;
+  Random&   random  = harness.random;
+  const int T       = build().tile_px;
+  const int S       = tile_buffers();
+  const int columns = 3 * S + 2;
+  const int blocks  = (T / 8) * (T / 8);
+
+  RamTurnProbe probe;
+  probe.tile_px    = T;
+  probe.owner      = S;
+  probe.waiting    = 2 * S;
+  probe.claiming   = 3 * S;
+  probe.late_state = 3;
+
+  hy_ref::Frame frame = default_frame(columns * T, T, slot);
+  frame.desc.store_ds = store;
+  frame.states[1]     = over_state();
+  frame.states[2]     = depth_state(FUNC_LESS, true);
+  hy_ref::State writer = hy_ref::decode_state(frame.states[2]);
+  writer.shader_writes_depth = true;
+  frame.states[3] = hy_ref::encode_state(writer);
+
+  // Tile R + S's depth is 0.5 before its late test, and tile R + 2S's
+  // squares at 0.7 and 0.6 fail against it, so a mix-up of the two tiles'
+  // depth changes both images
+  std::vector<size_t> late_beats, claim_beats;
+  for (int tile = 0; tile < columns; tile++) {
+    double x = tile * T;
+    if (tile == probe.waiting) {
+      square(frame, x + 8, 8, 8, depth(0.5), 2);
+      square(frame, x + 8, 8, 8, depth(0.5), 3, &late_beats);
+    } else if (tile == probe.claiming) {
+      square(frame, x + 8, 8, 8, depth(0.7), 2, &claim_beats);
+      square(frame, x + 8, 8, 8, depth(0.6), 2, &claim_beats);
+    } else if (tile <= probe.owner && tile % 2 == 0) {
+      for (int layer = 0; layer < 3; layer++) square(frame, x, 0, T, 0, 1);
+    } else {
+      frame.beats.push_back(random_inside(random, x + 2, 2, x + T - 2, T - 2, 1));
+      for (int block = 0; tile == probe.claiming - 1 && block < load; block++) {
+        int index = block % blocks;
+        square(frame, x + 8 * (index % (T / 8)), 8 * (index / (T / 8)), 8, 0, 1);
+      }
+    }
+  }
+  close_packet(frame);
+
+  hy_ref::Frame interpolated = frame;
+  writer.shader_writes_depth = false;
+  interpolated.states[3]     = hy_ref::encode_state(writer);
+  if (!model_needs(frame, late_beats, "the late square")) return false;
+  if (!model_differs(frame, interpolated, "the shader depth of the late square")) return false;
+  if (!model_needs(frame, claim_beats, "the squares of tile R + 2S")) return false;
+
+  // Tile R's color and depth-stencil, counted byte by byte as written
+  const hy_ref::Desc&  desc     = frame.desc;
+  uint64_t             ds_tile  = desc.ds_base + 16ull * T * T * probe.owner;
+  uint64_t             color_x0 = 4ull * T * probe.owner;
+  uint64_t             ds_need  = store ? 16ull * T * T : 0;
+  AxiMemory::ByteCheck check    = harness.memory.write_check;
+  harness.memory.write_check    = [&](uint32_t id, uint64_t address) {
+    check(id, address);
+    bool ds = address >= ds_tile && address < ds_tile + 16ull * T * T;
+    bool color = false;
+    if (address >= desc.color_base && address < desc.color_base + uint64_t(desc.height) * desc.color_stride) {
+      uint64_t column = (address - desc.color_base) % desc.color_stride;
+      color           = column >= color_x0 && column < color_x0 + 4ull * T;
+    }
+    probe.ds_bytes += ds;
+    probe.color_bytes += color;
+    if ((ds || color) && !probe.first_write) probe.first_write = harness.now();
+    if (!probe.owner_written && probe.ds_bytes == ds_need && probe.color_bytes == 4ull * T * T) {
+      probe.owner_written = harness.now();
+    }
+  };
+
+  // Tile R + S's late responses are held until 64 clocks after tile R's last
+  // writeback write. Tile R's buffer is released once it has been read, which
+  // is before that write goes out.
+  for (auto& lane : harness.lanes) {
+    lane.observe = [&](int, const ShaderRequest& request, uint64_t now) {
+      int tile = probe.tile_of(request);
+      if (tile == probe.claiming - 1) probe.before_claim = now;
+      if (tile == probe.claiming && !probe.first_claim) probe.first_claim = now;
+      if (probe.late(request)) {
+        if (!probe.first_late) probe.first_late = now;
+        probe.last_late = now;
+        probe.late_requests++;
+      }
+    };
+    lane.returned = [&](int, const ShaderRequest& request, uint64_t now) {
+      if (!probe.late(request)) return;
+      probe.last_response = now;
+      probe.late_responses++;
+    };
+    lane.release = [&](int, const ShaderRequest& request, uint64_t requested, uint64_t now) {
+      if (!probe.late(request)) return true;
+      if (now > requested + 20000) {
+        probe.timed_out = true;
+        return true;
+      }
+      return probe.owner_written && now >= probe.owner_written + 64;
+    };
+  }
+
+  bool good = run_frames(test, {frame});
+  harness.memory.write_check = check;
+  for (auto& lane : harness.lanes) {
+    lane.observe  = nullptr;
+    lane.returned = nullptr;
+    lane.release  = nullptr;
+  }
+  if (probe.timed_out) Log::error("review", format("tile %d was not written back within 20000 clocks", probe.owner));
+  if (!probe.late_requests || probe.late_responses != probe.late_requests) {
+    Log::error("review", format("tile %d had %llu late requests and %llu responses", probe.waiting,
+                                static_cast<unsigned long long>(probe.late_requests),
+                                static_cast<unsigned long long>(probe.late_responses)));
+  }
+
+  // A first request of tile R + 2S before the last late response of tile
+  // R + S means that it claimed while the owner's late quads were in flight
+  bool overlap = probe.first_claim && probe.first_claim < probe.last_response;
+  printf("DR26 overlap %s: %s, load %d, tile %d first request at clock %llu, tile %d last late response at "
+         "clock %llu\n",
+         overlap ? "yes" : "no", store ? "STORE_DS" : "no store", load, probe.claiming,
+         static_cast<unsigned long long>(probe.first_claim), probe.waiting,
+         static_cast<unsigned long long>(probe.last_response));
+  printf("  tile %d written back from clock %llu to %llu, tile %d late requests at clocks %llu to %llu, "
+         "tile %d last request at clock %llu\n",
+         probe.owner, static_cast<unsigned long long>(probe.first_write),
+         static_cast<unsigned long long>(probe.owner_written), probe.waiting,
+         static_cast<unsigned long long>(probe.first_late), static_cast<unsigned long long>(probe.last_late),
+         probe.claiming - 1, static_cast<unsigned long long>(probe.before_claim));
+  return good && !probe.timed_out && probe.late_responses == probe.late_requests;
+}
+
+// DR-26: tile R + 2S waits at its claim for the buffer that tile R releases,
+// while tile R + S holds late quads whose shader responses are held back.
+// The first frame stores no depth-stencil, because a store of the tile two
+// back holds the claim until that tile's release, and the second frame
+// repeats it with the store. The seed sets the load ahead of tile R + 2S, so
+// that its first quad reaches the claim at different times around tile R's
+// release.
+bool review_dr26(TestContext& test) {
+  static const int LOADS_LARGE[6] = {0, 3, 6, 8, 9, 10};
+  static const int LOADS_SMALL[6] = {0, 1, 2, 3, 4, 5};
+  int  step = static_cast<int>((test.seed + 5) % 6);
+  int  load = build().small ? LOADS_SMALL[step] : LOADS_LARGE[step];
+  if (!dr26_frame(test, false, 0, load)) return false;
+  return dr26_frame(test, true, 1, load) && Log::errors() == 0;
+}
+
 }  // namespace
 
 // ============================================================================
@@ -1037,7 +1234,7 @@ const std::vector<TestEntry>& review_tests() {
       {"review_dr19", review_dr19, false}, {"review_dr20", review_dr20, false},
       {"review_dr21", review_dr21, false}, {"review_dr22", review_dr22, false},
       {"review_dr23", review_dr23, false}, {"review_dr24", review_dr24, false},
-      {"review_dr25", review_dr25, false},
+      {"review_dr25", review_dr25, false}, {"review_dr26", review_dr26, false},
   };
   return list;
 }
