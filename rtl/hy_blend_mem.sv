@@ -12,7 +12,7 @@ module hy_blend_mem
   import hy_blend_pkg::*;
 #(
     parameter int LANE_COUNT = LANES,
-    parameter int BUFFERS    = TILE_BUFS
+    parameter int BUFFERS    = TILE_RAMS
 ) (
     input logic                 i_clk,
     input logic                 i_rst_n,
@@ -62,8 +62,10 @@ module hy_blend_mem
   localparam int BANK_AW = QUAD_IDX_W - 2;
   localparam int PIXEL_W = SAMPLES * 32;
 
-  // The small build keeps one bank and pixel of every buffer in one RAM, at
-  // word {buffer, row}, because a bank of one buffer is too shallow for a macro
+  // BUFFERS counts RAM buffers, and a tile buffer uses RAM buffer b mod
+  // BUFFERS. The small build keeps one bank and pixel of every RAM buffer in
+  // one RAM, at word {buffer, row}, because a bank of one buffer is too
+  // shallow for a macro.
   localparam int MACRO_MIN_WORDS = 32;
   localparam bit SHARED = (BANK_DEPTH < MACRO_MIN_WORDS);
   localparam int GROUPS = SHARED ? BANKS : BUFFERS * BANKS;
@@ -403,7 +405,7 @@ module hy_blend_mem
   // Assertions
   // ==========================================================================
 
-  if ((BUFFERS & (BUFFERS - 1)) != 0 || BUFFERS > TILE_BUFS) begin : g_bufs_check
+  if ((BUFFERS & (BUFFERS - 1)) != 0 || BUFFERS > TILE_RAMS) begin : g_bufs_check
     $error("hy_blend_mem: BUFFERS must be a power of two no larger than the build's");
   end
 

@@ -10,6 +10,7 @@ module hy_depth_stencil_issue
     parameter  int BUFFERS       = TILE_BUFS,
     parameter  bit SHARED        = 1'b0,
     parameter  int RENDER_STATES = STATES,
+    parameter  int RAM_BUFS      = (BUFFERS < TILE_RAMS) ? BUFFERS : TILE_RAMS,
     localparam int STATE_ROW_W   = $clog2(RENDER_STATES)
 ) (
     input logic                             i_clk,
@@ -137,14 +138,15 @@ module hy_depth_stencil_issue
     return hit;
   endfunction
 
-  // Every buffer and bank whose RAM holds one of the claimed banks
+  // Every buffer and bank whose RAM holds one of the claimed banks, so that
+  // buffers on one RAM buffer are arbitrated as one
   function automatic logic [BUFFERS-1:0][BANKS-1:0] ram_hit(logic [BUFFERS-1:0][BANKS-1:0] claim);
     logic [BUFFERS-1:0][BANKS-1:0] hit;
     hit = claim;
-    if (SHARED) begin
-      for (int k = 0; k < BUFFERS; k++) begin
-        for (int b = 0; b < BANKS; b++) begin
-          for (int m = 0; m < BUFFERS; m++) begin
+    for (int k = 0; k < BUFFERS; k++) begin
+      for (int b = 0; b < BANKS; b++) begin
+        for (int m = 0; m < BUFFERS; m++) begin
+          if (SHARED || (ram_buffer(k, RAM_BUFS) == ram_buffer(m, RAM_BUFS))) begin
             hit[k][b] = hit[k][b] | claim[m][b];
           end
         end

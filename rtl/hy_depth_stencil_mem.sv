@@ -9,7 +9,8 @@ module hy_depth_stencil_mem
     parameter int WR_N       = 3,
     parameter bit SHARED     = 1'b0,
     parameter int BUFFERS    = TILE_BUFS,
-    parameter int LANE_COUNT = LANES
+    parameter int LANE_COUNT = LANES,
+    parameter int RAM_BUFS   = (BUFFERS < TILE_RAMS) ? BUFFERS : TILE_RAMS
 ) (
     input logic        i_clk,
     input logic        i_rst_n,
@@ -44,20 +45,21 @@ module hy_depth_stencil_mem
   // RAM map
   // ==========================================================================
 
-  // A shared RAM holds one bank of every buffer, at the buffer's rows. The
-  // caller keeps two buffers from reading or writing one RAM in one clock.
-  localparam int RAMS = SHARED ? BANKS : BUFFERS * BANKS;
+  // Buffer b keeps its words in RAM buffer b mod RAM_BUFS. A shared RAM holds
+  // one bank of every RAM buffer, at that buffer's rows. The caller keeps two
+  // buffers from reading or writing one RAM in one clock.
+  localparam int RAMS = SHARED ? BANKS : RAM_BUFS * BANKS;
   localparam int RAM_W = $clog2(RAMS);
-  localparam int RAM_DEPTH = SHARED ? BUFFERS * BANK_ROWS : BANK_ROWS;
+  localparam int RAM_DEPTH = SHARED ? RAM_BUFS * BANK_ROWS : BANK_ROWS;
   localparam int RAM_AW = SHARED ? BUF_W + ROW_W : ROW_W;
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [RAM_W-1:0] ram_of(int buf_id, int bank);
-    return RAM_W'(bank_ram(SHARED, buf_id, bank));
+    return RAM_W'(bank_ram(SHARED, ram_buffer(buf_id, RAM_BUFS), bank));
   endfunction
 
   function automatic logic [RAM_AW-1:0] word_of(logic [BUF_W-1:0] buf_id, logic [ROW_W-1:0] row);
-    return RAM_AW'(bank_word(SHARED, buf_id, row));
+    return RAM_AW'(bank_word(SHARED, BUF_W'(ram_buffer(int'(buf_id), RAM_BUFS)), row));
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -14,6 +14,7 @@ package hy_pkg;
   localparam int LANES = 1;
   localparam int TAGS = 128;
   localparam int TILE_BUFS = 4;
+  localparam int TILE_RAMS = 4;
   localparam int AXI_DW = 128;
   localparam int MAX_RT_PX = 4096;
 `else
@@ -21,7 +22,8 @@ package hy_pkg;
   localparam int TILE_PX = 32;
   localparam int LANES = 2;
   localparam int TAGS = 256;
-  localparam int TILE_BUFS = 2;
+  localparam int TILE_BUFS = 4;
+  localparam int TILE_RAMS = 2;
   localparam int AXI_DW = 256;
   localparam int MAX_RT_PX = 8192;
 `endif
@@ -477,15 +479,22 @@ package hy_pkg;
     return {qy[0], qx[0]};
   endfunction
 
-  // Tile buffer RAM of a quad bank, and the word of a bank row in it. A shared
-  // RAM holds that bank of every buffer, at word {buffer, row}.
-  function automatic int bank_ram(bit shared, int buf_id, int bank);
-    return shared ? bank : buf_id * 4 + bank;
+  // RAM buffer of a tile buffer. Buffers b and b + TILE_RAMS keep their
+  // samples in the same RAMs and take turns in them.
+  function automatic int ram_buffer(int buf_id, int rams);
+    return buf_id & (rams - 1);
   endfunction
 
-  function automatic logic [BUF_W+QUAD_IDX_W-3:0] bank_word(bit shared, logic [BUF_W-1:0] buf_id,
+  // Tile buffer RAM of a quad bank, and the word of a bank row in it, both of
+  // a RAM buffer. A shared RAM holds that bank of every RAM buffer, at word
+  // {RAM buffer, row}.
+  function automatic int bank_ram(bit shared, int ram_id, int bank);
+    return shared ? bank : ram_id * 4 + bank;
+  endfunction
+
+  function automatic logic [BUF_W+QUAD_IDX_W-3:0] bank_word(bit shared, logic [BUF_W-1:0] ram_id,
                                                             logic [QUAD_IDX_W-3:0] row);
-    return shared ? {buf_id, row} : {BUF_W'(0), row};
+    return shared ? {ram_id, row} : {BUF_W'(0), row};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

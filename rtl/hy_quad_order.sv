@@ -62,16 +62,17 @@ module hy_quad_order
   // Reservation
   // ==========================================================================
 
-  logic            [RELEASES-1:0]                  release_valid;
-  logic            [RELEASES-1:0][   TAG_BITS-1:0] release_tag;
-  logic            [   LANES-1:0]                  up_valid;
-  logic            [   LANES-1:0][      BUF_W-1:0] up_buf;
-  logic            [   LANES-1:0][BLOCK_IDX_W-1:0] up_block;
-  logic            [   LANES-1:0]                  up_late;
+  logic            [ RELEASES-1:0]                  release_valid;
+  logic            [ RELEASES-1:0][   TAG_BITS-1:0] release_tag;
+  logic            [    LANES-1:0]                  up_valid;
+  logic            [    LANES-1:0][      BUF_W-1:0] up_buf;
+  logic            [    LANES-1:0][BLOCK_IDX_W-1:0] up_block;
+  logic            [    LANES-1:0]                  up_late;
+  logic            [TILE_BUFS-1:0]                  ram_owned;
 
   // The reservation reads five fields of each render state, so only those
   // cross into it
-  hy_late_fields_t [  STATES-1:0]                  state_late;
+  hy_late_fields_t [   STATES-1:0]                  state_late;
 
   for (genvar s = 0; s < STATES; s++) begin : g_state_late
     assign state_late[s] = late_fields(i_state_table[s]);
@@ -95,6 +96,7 @@ module hy_quad_order
       .i_buf_free_valid  (i_buf_free_valid),
       .i_buf_free_id     (i_buf_free_id),
       .i_late_busy       (o_late_busy),
+      .o_ram_owned       (ram_owned),
       .i_release_valid   (release_valid),
       .i_release_tag     (release_tag),
       .o_count_valid     (up_valid),
@@ -152,6 +154,7 @@ module hy_quad_order
       .i_retire_tag        (i_retire_tag),
       .i_tile_start_valid  (o_tile_start_valid),
       .i_tile_start_buf    (o_tile_start.buf_id),
+      .i_ram_owned         (ram_owned),
       .o_tile_end_valid    (o_tile_end_valid),
       .o_tile_end          (o_tile_end),
       .o_release_valid     (release_valid),

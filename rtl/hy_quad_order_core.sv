@@ -36,10 +36,11 @@ module hy_quad_order_core
     input  logic      [LANES-1:0][TAG_BITS-1:0] i_retire_tag,
 
     // Tile start and end
-    input  logic                      i_tile_start_valid,
-    input  logic          [BUF_W-1:0] i_tile_start_buf,
-    output logic                      o_tile_end_valid,
-    output hy_tile_info_t             o_tile_end,
+    input  logic                          i_tile_start_valid,
+    input  logic          [    BUF_W-1:0] i_tile_start_buf,
+    input  logic          [TILE_BUFS-1:0] i_ram_owned,
+    output logic                          o_tile_end_valid,
+    output hy_tile_info_t                 o_tile_end,
 
     // Tags released and count events, kills first
     output logic [RELEASES-1:0]                  o_release_valid,
@@ -218,6 +219,26 @@ module hy_quad_order_core
     end
   end
 
+  // A quad is picked only while its buffer owns its RAM buffer. The flag per
+  // tag is registered like the ended flag. It can only be late in setting,
+  // because a buffer loses its RAM buffer only at its release, with no quad
+  // left, and a tag registered for another buffer returns from the shader
+  // two clocks after registration at the earliest.
+  logic [TAG_COUNT-1:0] owned_tags_r;
+  logic [TAG_COUNT-1:0] ready_tags;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owned_tags_r <= '0;
+    end else begin
+      for (int t = 0; t < TAG_COUNT; t++) begin
+        owned_tags_r[t] <= i_ram_owned[tag_buf_r[t]];
+      end
+    end
+  end
+
+  assign ready_tags = returned_r & ~waiting & owned_tags_r;
+
   hy_quad_order_pick #(
       .TAG_COUNT(TAG_COUNT)
   ) u_pick (
@@ -227,8 +248,8 @@ module hy_quad_order_core
       .i_register      (register),
       .i_rsp_valid     (rsp_ok),
       .i_rsp           (i_shd_rsp),
-      .i_ready_tags    (returned_r & ~waiting),
-      .i_first_tags    (returned_r & ~waiting & ended_tags_r),
+      .i_ready_tags    (ready_tags),
+      .i_first_tags    (ready_tags & ended_tags_r),
       .o_pick_valid    (pick_valid),
       .o_pick_tag      (pick_tag),
       .o_pick_tags     (pick_tags),
@@ -268,7 +289,7 @@ module hy_quad_order_core
   logic [3:0] pick_wait_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || (pick_valid != '0) || !i_ready_ready || ((returned_r & ~waiting) == '0)) begin
+    if (!i_rst_n || (pick_valid != '0) || !i_ready_ready || (ready_tags == '0)) begin
       pick_wait_r <= '0;
     end else if (pick_wait_r != '1) begin
       pick_wait_r <= pick_wait_r + 1'b1;
@@ -286,6 +307,11 @@ module hy_quad_order_core
         pick_valid[l] |-> returned_r[pick_tag[l]] && !waiting[pick_tag[l]];
     endproperty
     assert property (p_formal_pick_ready);
+
+    property p_pick_owns_ram;
+      @(posedge i_clk) disable iff (!i_rst_n) pick_valid[l] |-> i_ram_owned[tag_buf_r[pick_tag[l]]];
+    endproperty
+    assert property (p_pick_owns_ram);
   end
 `endif
 

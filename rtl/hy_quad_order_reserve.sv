@@ -26,12 +26,13 @@ module hy_quad_order_reserve
     output hy_tquad_t [LANES-1:0] o_tquad,
 
     // Tile buffers
-    output logic                        o_tile_start_valid,
-    output hy_tile_info_t               o_tile_start,
-    input  logic                        i_reload_done,
-    input  logic                        i_buf_free_valid,
-    input  logic            [BUF_W-1:0] i_buf_free_id,
-    input  hy_block_flags_t             i_late_busy,
+    output logic                            o_tile_start_valid,
+    output hy_tile_info_t                   o_tile_start,
+    input  logic                            i_reload_done,
+    input  logic                            i_buf_free_valid,
+    input  logic            [    BUF_W-1:0] i_buf_free_id,
+    input  hy_block_flags_t                 i_late_busy,
+    output logic            [TILE_BUFS-1:0] o_ram_owned,
 
     // Released tags
     input logic [RELEASES-1:0]               i_release_valid,
@@ -131,10 +132,82 @@ module hy_quad_order_reserve
   end
 
   // ==========================================================================
+  // RAM buffer turns
+  // ==========================================================================
+
+  // Buffers b, b + TILE_RAMS and so on share one RAM buffer and are claimed
+  // and released in that order. The owner of a RAM buffer is its oldest
+  // buffer not yet released, and only the owner's quads may blend or run a
+  // late test.
+  localparam int TURNS = TILE_BUFS / TILE_RAMS;
+  localparam int TURN_W = (TURNS > 1) ? $clog2(TURNS) : 1;
+  localparam int RAM_W = (TILE_RAMS > 1) ? $clog2(TILE_RAMS) : 1;
+
+  logic [TILE_RAMS-1:0][TURN_W-1:0] owner_r;
+  logic [TILE_BUFS-1:0]             ram_owned;
+  logic [TILE_BUFS-1:0]             buf_busy_r;
+
+  function automatic logic [RAM_W-1:0] ram_of(int buf_id);
+    return RAM_W'(ram_buffer(buf_id, TILE_RAMS));
+  endfunction
+
+  function automatic logic [TURN_W-1:0] turn_of(int buf_id);
+    return TURN_W'(buf_id >> $clog2(TILE_RAMS));
+  endfunction
+
+  always_comb begin
+    for (int b = 0; b < TILE_BUFS; b++) begin
+      ram_owned[b] = (TURNS == 1) || (owner_r[ram_of(b)] == turn_of(b));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owner_r <= '0;
+    end else if (TURNS > 1) begin
+      for (int b = 0; b < TILE_BUFS; b++) begin
+        if (i_buf_free_valid && (i_buf_free_id == BUF_W'(b))) begin
+          owner_r[ram_of(b)] <= (turn_of(b) == TURN_W'(TURNS - 1)) ? '0 : turn_of(b) + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign o_ram_owned = ram_owned;
+
+  // A buffer may be claimed while the previous buffer on its RAM buffer still
+  // owns it, once that buffer is done with depth and stencil: its end has
+  // passed, none of its late quads is in flight, and no store or spill reads
+  // it. A reload writes color too, so a reloading tile waits for the owner.
+  // Both terms are registered to keep the late counts off the claim path.
+  hy_tile_op_t [TILE_BUFS-1:0] claim_op_r;
+  logic        [TILE_BUFS-1:0] late_idle_r;
+  logic        [TILE_BUFS-1:0] ds_done;
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < TILE_BUFS; b++) begin
+      late_idle_r[b] <= (i_late_busy[b] == '0);
+    end
+  end
+
+  // A buffer released in the claim clock still shows its old tile's turn, so
+  // its new tile counts as owner only once that release has taken effect.
+  logic [TILE_BUFS-1:0] claim_owned;
+
+  always_comb begin
+    for (int b = 0; b < TILE_BUFS; b++) begin
+      logic [BUF_W-1:0] previous;
+      previous = BUF_W'(b + TILE_BUFS - TILE_RAMS);
+      claim_owned[b] = (TURNS == 1) || (ram_owned[b] && !buf_busy_r[b]);
+      ds_done[b] = claim_owned[b] || (late_idle_r[previous] && !claim_op_r[previous].spill &&
+                                      !claim_op_r[previous].store_ds);
+    end
+  end
+
+  // ==========================================================================
   // Buffer claim
   // ==========================================================================
 
-  logic [TILE_BUFS-1:0] buf_busy_r;
   logic [TILE_BUFS-1:0] buf_free;
   logic                 claimed_r;
   logic                 reload_wait_r;
@@ -156,12 +229,13 @@ module hy_quad_order_reserve
     end
   end
 
-  assign beat      = i_quad_valid[0];
-  assign beat_end  = i_quad[0].kind_end;
+  assign beat = i_quad_valid[0];
+  assign beat_end = i_quad[0].kind_end;
   assign beat_last = i_quad[0].tile_last;
-  assign beat_buf  = i_quad[0].info.buf_id;
-  assign claim     = beat && i_quad[0].tile_first && !claimed_r && buf_free[beat_buf];
-  assign owned     = claimed_r || (claim && !i_quad[0].info.op.reload);
+  assign beat_buf = i_quad[0].info.buf_id;
+  assign claim = beat && i_quad[0].tile_first && !claimed_r && buf_free[beat_buf] &&
+      (i_quad[0].info.op.reload ? claim_owned[beat_buf] : ds_done[beat_buf]);
+  assign owned = claimed_r || (claim && !i_quad[0].info.op.reload);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -194,6 +268,14 @@ module hy_quad_order_reserve
   always_ff @(posedge i_clk) begin
     if (claim) begin
       o_tile_start <= i_quad[0].info;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      claim_op_r <= '0;
+    end else if (claim) begin
+      claim_op_r[beat_buf] <= i_quad[0].info.op;
     end
   end
 
@@ -337,6 +419,28 @@ module hy_quad_order_reserve
     @(posedge i_clk) disable iff (!i_rst_n) i_buf_free_valid |-> buf_busy_r[i_buf_free_id];
   endproperty
   assert property (p_release_claimed);
+
+  // Buffers sharing a RAM buffer are released in turn, and a claim ahead of
+  // the owner's release finds the owner done with depth and stencil
+  property p_release_in_turn;
+    @(posedge i_clk) disable iff (!i_rst_n) i_buf_free_valid |-> ram_owned[i_buf_free_id];
+  endproperty
+  assert property (p_release_in_turn);
+
+  if (TURNS > 1) begin : g_turn_check
+    logic [BUF_W-1:0] claim_previous;
+
+    assign claim_previous = BUF_W'(beat_buf + BUF_W'(TILE_BUFS - TILE_RAMS));
+
+    property p_claim_owner_done;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        (claim && !claim_owned[beat_buf]) |->
+          buf_busy_r[claim_previous] && (i_late_busy[claim_previous] == '0) &&
+          !claim_op_r[claim_previous].spill && !claim_op_r[claim_previous].store_ds &&
+          !i_quad[0].info.op.reload;
+    endproperty
+    assert property (p_claim_owner_done);
+  end
 
   // A tag is in exactly one place: free, next-tag register or in use
   always_ff @(posedge i_clk) begin

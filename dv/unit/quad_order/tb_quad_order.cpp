@@ -26,11 +26,13 @@
 static const int LANES = 1;
 static const int BUILD_TAGS = 128;
 static const int TILE_BUFS = 4;
+static const int TILE_RAMS = 4;
 static const int TILE_PX = 16;
 #else
 static const int LANES = 2;
 static const int BUILD_TAGS = 256;
-static const int TILE_BUFS = 2;
+static const int TILE_BUFS = 4;
+static const int TILE_RAMS = 2;
 static const int TILE_PX = 32;
 #endif
 
@@ -121,6 +123,7 @@ struct Quad {
   int tile = 0;
   int buf = 0;
   bool reload = false;
+  int hold_op = 0;  // op bits below reload: spill 2, store 1
   int qx = 0, qy = 0;
   uint32_t cov = 0;
   int state = 0;
@@ -221,6 +224,7 @@ struct Profile {
   double pair = 0.6;         // two quads per beat
   double kill = 0.3;         // early kill per pixel
   double reload = 0.25;      // tile reloads
+  double hold = 0.2;         // tile spills or stores its depth and stencil
   double respond = 0.8;      // a due response is sent
   double retire = 0.7;       // a due retirement is sent
   int span = 8;              // quad window side
@@ -242,6 +246,7 @@ static void make_stimulus(int tiles, int max_triangles) {
   int origin = (TILE_PX / 2 - span) / 2;
   for (int t = 0; t < tiles; t++) {
     bool reload = chance(profile.reload);
+    int hold_op = chance(profile.hold) ? rand_int(1, 2) : 0;
     bool first = true;
     int triangles = rand_int(0, max_triangles);
     for (int tri = 0; tri < triangles; tri++) {
@@ -257,6 +262,7 @@ static void make_stimulus(int tiles, int max_triangles) {
           q.tile = t;
           q.buf = t % TILE_BUFS;
           q.reload = reload;
+          q.hold_op = hold_op;
           q.first = first && l == 0;
           q.state = state;
           q.qx = qx0;
@@ -294,6 +300,7 @@ static void make_stimulus(int tiles, int max_triangles) {
     q.tile = t;
     q.buf = t % TILE_BUFS;
     q.reload = reload;
+    q.hold_op = hold_op;
     q.first = first;
     quads.push_back(q);
     end.lane.push_back(q.id);
@@ -387,7 +394,7 @@ static void pack_quad(T& port, int base, const Quad& q) {
   put(port, info + INFO.lsb.at("ty"), 8, (q.tile >> 8) & 0xFF);
   put(port, info + INFO.lsb.at("buf"), BUF_W, q.buf);
   put(port, info + INFO.lsb.at("seq"), 8, q.tile & 0xFF);
-  put(port, info + INFO.lsb.at("op"), 3, q.reload ? 4 : 0);
+  put(port, info + INFO.lsb.at("op"), 3, (q.reload ? 4 : 0) | q.hold_op);
   put(port, base + QUAD.lsb.at("qx"), QUAD_W, q.qx);
   put(port, base + QUAD.lsb.at("qy"), QUAD_W, q.qy);
   put(port, base + QUAD.lsb.at("cov"), 16, q.cov);
@@ -438,6 +445,7 @@ int main(int argc, char** argv) {
     profile.pair = 1.0;
     profile.kill = 0.0;
     profile.reload = 0.0;
+    profile.hold = 0.0;
     profile.respond = 1.0;
     profile.retire = 1.0;
     profile.span = TILE_PX / 2;
@@ -445,6 +453,7 @@ int main(int argc, char** argv) {
     profile.shader_max = 120;
   } else if (mode == "fair") {
     profile.fair = true;
+    profile.hold = 0.0;
     profile.kill = 0.0;
     profile.respond = 1.0;
   }
@@ -795,6 +804,9 @@ int main(int argc, char** argv) {
         if (id < 0) continue;
         Quad& q = quads[id];
         q.picked = true;
+        CHECK(q.tile - TILE_RAMS < tiles_freed,
+              "quad %d of tile %d picked before tile %d freed its RAM buffer", id, q.tile,
+              q.tile - TILE_RAMS);
         if (profile.fair && window_step == OPEN && q.tile == window_tile) {
           window_beats++;
           if (q.target) {
@@ -852,6 +864,23 @@ int main(int argc, char** argv) {
           reload = q.reload;
           break;
         }
+      // Tile t shares its RAM buffer with tile t - TILE_RAMS. Unless that
+      // tile is freed, it must be done with depth and stencil: no late quad
+      // in flight, no store or spill, and the new tile does not reload.
+      int previous = next_claim - TILE_RAMS;
+      if (TILE_BUFS > TILE_RAMS && previous >= tiles_freed) {
+        CHECK(!reload, "tile %d reloads into the RAM buffer of tile %d, not yet freed",
+              next_claim, previous);
+        for (const Quad& q : quads) {
+          if (q.tile != previous) continue;
+          CHECK(q.hold_op == 0, "tile %d claims while tile %d still has a store or spill",
+                next_claim, previous);
+          CHECK(q.end || !q.late || q.retired,
+                "tile %d claims with late quad %d of tile %d in flight", next_claim, q.id,
+                previous);
+          if (q.hold_op != 0) break;
+        }
+      }
       if (reload) {
         reload_wait[b] = true;
         reloads.push_back({b, cycle + (uint64_t)rand_int(2, 20)});
