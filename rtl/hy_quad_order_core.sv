@@ -224,20 +224,28 @@ module hy_quad_order_core
   // because a buffer loses its RAM buffer only at its release, with no quad
   // left, and a tag registered for another buffer returns from the shader
   // two clocks after registration at the earliest.
-  logic [TAG_COUNT-1:0] owned_tags_r;
+  logic [TAG_COUNT-1:0] owned_tags;
   logic [TAG_COUNT-1:0] ready_tags;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      owned_tags_r <= '0;
-    end else begin
-      for (int t = 0; t < TAG_COUNT; t++) begin
-        owned_tags_r[t] <= i_ram_owned[tag_buf_r[t]];
+  if (TILE_BUFS > TILE_RAMS) begin : g_owned
+    logic [TAG_COUNT-1:0] owned_tags_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        owned_tags_r <= '0;
+      end else begin
+        for (int t = 0; t < TAG_COUNT; t++) begin
+          owned_tags_r[t] <= i_ram_owned[tag_buf_r[t]];
+        end
       end
     end
+
+    assign owned_tags = owned_tags_r;
+  end else begin : g_owned_all
+    assign owned_tags = '1;
   end
 
-  assign ready_tags = returned_r & ~waiting & owned_tags_r;
+  assign ready_tags = returned_r & ~waiting & owned_tags;
 
   hy_quad_order_pick #(
       .TAG_COUNT(TAG_COUNT)
