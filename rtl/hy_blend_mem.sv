@@ -62,10 +62,8 @@ module hy_blend_mem
   localparam int BANK_AW = QUAD_IDX_W - 2;
   localparam int PIXEL_W = SAMPLES * 32;
 
-  // BUFFERS counts RAM buffers, and a tile buffer uses RAM buffer b mod
-  // BUFFERS. The small build keeps one bank and pixel of every RAM buffer in
-  // one RAM, at word {buffer, row}, because a bank of one buffer is too
-  // shallow for a macro.
+  // BUFFERS counts RAM buffers. The small build keeps a bank and pixel of every
+  // RAM buffer in one RAM, at word {buffer, row}, since one bank is below a macro
   localparam int MACRO_MIN_WORDS = 32;
   localparam bit SHARED = (BANK_DEPTH < MACRO_MIN_WORDS);
   localparam int GROUPS = SHARED ? BANKS : BUFFERS * BANKS;
