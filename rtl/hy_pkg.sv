@@ -52,6 +52,7 @@ package hy_pkg;
   localparam int TAG_W = $clog2(TAGS);
   localparam int LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
   localparam int BUF_W = (TILE_BUFS > 1) ? $clog2(TILE_BUFS) : 1;
+  localparam int RAM_BUF_W = (TILE_RAMS > 1) ? $clog2(TILE_RAMS) : 1;
 
   // Tiles and groups, both builds address 256x256 tiles
   localparam int TILE_COORD_W = 8;

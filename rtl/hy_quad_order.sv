@@ -55,7 +55,7 @@ module hy_quad_order
 
   localparam int RELEASES = 2 * LANES;
   localparam int BANKS = 4;
-  localparam int BANK_AW = BUF_W + QUAD_IDX_W - 2;
+  localparam int BANK_AW = RAM_BUF_W + QUAD_IDX_W - 2;
   localparam int WORD_W = 4 * TAG_BITS;
 
   // ==========================================================================
@@ -122,12 +122,12 @@ module hy_quad_order
   logic [   BANKS-1:0][     WORD_W-1:0] board_wr_data;
 
   logic [   LANES-1:0]                  valid_set;
-  logic [   LANES-1:0][      BUF_W-1:0] valid_buf;
+  logic [   LANES-1:0][  RAM_BUF_W-1:0] valid_ram;
   logic [   LANES-1:0][ QUAD_IDX_W-1:0] valid_quad;
   logic [   LANES-1:0][            3:0] valid_pixels;
   logic [   LANES-1:0][            3:0] valid_read;
   logic [   LANES-1:0]                  valid_clear;
-  logic [   LANES-1:0][      BUF_W-1:0] valid_clear_buf;
+  logic [   LANES-1:0][  RAM_BUF_W-1:0] valid_clear_ram;
   logic [   LANES-1:0][ QUAD_IDX_W-1:0] valid_clear_quad;
   logic [   LANES-1:0][            3:0] valid_clear_pixels;
 
@@ -170,12 +170,12 @@ module hy_quad_order
       .o_board_wr_addr     (board_wr_addr),
       .o_board_wr_data     (board_wr_data),
       .o_valid_set         (valid_set),
-      .o_valid_buf         (valid_buf),
+      .o_valid_ram         (valid_ram),
       .o_valid_quad        (valid_quad),
       .o_valid_pixels      (valid_pixels),
       .i_valid_read        (valid_read),
       .o_valid_clear       (valid_clear),
-      .o_valid_clear_buf   (valid_clear_buf),
+      .o_valid_clear_ram   (valid_clear_ram),
       .o_valid_clear_quad  (valid_clear_quad),
       .o_valid_clear_pixels(valid_clear_pixels)
   );
@@ -205,12 +205,12 @@ module hy_quad_order
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_set_valid   (valid_set),
-      .i_reg_buf     (valid_buf),
+      .i_reg_ram     (valid_ram),
       .i_reg_quad    (valid_quad),
       .i_set_pixels  (valid_pixels),
       .o_read_pixels (valid_read),
       .i_clear_valid (valid_clear),
-      .i_clear_buf   (valid_clear_buf),
+      .i_clear_ram   (valid_clear_ram),
       .i_clear_quad  (valid_clear_quad),
       .i_clear_pixels(valid_clear_pixels)
   );

@@ -9,7 +9,7 @@ module hy_quad_order_core
     localparam int TAG_BITS  = $clog2(TAG_COUNT),
     localparam int RELEASES  = 2 * LANES,
     localparam int BANKS     = 4,
-    localparam int BANK_AW   = BUF_W + QUAD_IDX_W - 2,
+    localparam int BANK_AW   = RAM_BUF_W + QUAD_IDX_W - 2,
     localparam int WORD_W    = 4 * TAG_BITS
 ) (
     input logic i_clk,
@@ -60,12 +60,12 @@ module hy_quad_order_core
 
     // Scoreboard valid bits
     output logic [LANES-1:0]                 o_valid_set,
-    output logic [LANES-1:0][     BUF_W-1:0] o_valid_buf,
+    output logic [LANES-1:0][ RAM_BUF_W-1:0] o_valid_ram,
     output logic [LANES-1:0][QUAD_IDX_W-1:0] o_valid_quad,
     output logic [LANES-1:0][           3:0] o_valid_pixels,
     input  logic [LANES-1:0][           3:0] i_valid_read,
     output logic [LANES-1:0]                 o_valid_clear,
-    output logic [LANES-1:0][     BUF_W-1:0] o_valid_clear_buf,
+    output logic [LANES-1:0][ RAM_BUF_W-1:0] o_valid_clear_ram,
     output logic [LANES-1:0][QUAD_IDX_W-1:0] o_valid_clear_quad,
     output logic [LANES-1:0][           3:0] o_valid_clear_pixels
 );
@@ -109,12 +109,12 @@ module hy_quad_order_core
       .o_board_wr_addr     (o_board_wr_addr),
       .o_board_wr_data     (o_board_wr_data),
       .o_valid_set         (o_valid_set),
-      .o_valid_buf         (o_valid_buf),
+      .o_valid_ram         (o_valid_ram),
       .o_valid_quad        (o_valid_quad),
       .o_valid_pixels      (o_valid_pixels),
       .i_valid_read        (i_valid_read),
       .o_valid_clear       (o_valid_clear),
-      .o_valid_clear_buf   (o_valid_clear_buf),
+      .o_valid_clear_ram   (o_valid_clear_ram),
       .o_valid_clear_quad  (o_valid_clear_quad),
       .o_valid_clear_pixels(o_valid_clear_pixels)
   );

@@ -9,7 +9,7 @@ module hy_quad_order_link
     localparam int TAG_BITS  = $clog2(TAG_COUNT),
     localparam int REQ_DEPTH = 4,
     localparam int BANKS     = 4,
-    localparam int BANK_AW   = BUF_W + QUAD_IDX_W - 2,
+    localparam int BANK_AW   = RAM_BUF_W + QUAD_IDX_W - 2,
     localparam int WORD_W    = 4 * TAG_BITS
 ) (
     input logic i_clk,
@@ -62,12 +62,12 @@ module hy_quad_order_link
 
     // Scoreboard valid bits
     output logic [LANES-1:0]                 o_valid_set,
-    output logic [LANES-1:0][     BUF_W-1:0] o_valid_buf,
+    output logic [LANES-1:0][ RAM_BUF_W-1:0] o_valid_ram,
     output logic [LANES-1:0][QUAD_IDX_W-1:0] o_valid_quad,
     output logic [LANES-1:0][           3:0] o_valid_pixels,
     input  logic [LANES-1:0][           3:0] i_valid_read,
     output logic [LANES-1:0]                 o_valid_clear,
-    output logic [LANES-1:0][     BUF_W-1:0] o_valid_clear_buf,
+    output logic [LANES-1:0][ RAM_BUF_W-1:0] o_valid_clear_ram,
     output logic [LANES-1:0][QUAD_IDX_W-1:0] o_valid_clear_quad,
     output logic [LANES-1:0][           3:0] o_valid_clear_pixels
 );
@@ -86,8 +86,15 @@ module hy_quad_order_link
     return mask;
   endfunction
 
+  // The scoreboard is kept per RAM buffer, so a quad of a tile that claimed
+  // ahead of its RAM buffer links behind the owner's quads at its pixels.
+  // Those retire before the new quad can be picked, so the link costs no time.
+  function automatic logic [RAM_BUF_W-1:0] ram_of(logic [BUF_W-1:0] buf_id);
+    return RAM_BUF_W'(ram_buffer(int'(buf_id), TILE_RAMS));
+  endfunction
+
   function automatic logic [BANK_AW-1:0] bank_addr(hy_quad_t q);
-    return {q.info.buf_id, q.qy[QUAD_W-1:1], q.qx[QUAD_W-1:1]};
+    return {ram_of(q.info.buf_id), q.qy[QUAD_W-1:1], q.qx[QUAD_W-1:1]};
   endfunction
 
   function automatic int tag_lane(logic [TAG_BITS-1:0] tag);
@@ -360,13 +367,13 @@ module hy_quad_order_link
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       o_valid_set[l]    = reg_quad[l];
-      o_valid_buf[l]    = reg_r[l].q.info.buf_id;
+      o_valid_ram[l]    = ram_of(reg_r[l].q.info.buf_id);
       o_valid_quad[l]   = reg_index[l];
       o_valid_pixels[l] = reg_pixels[l];
     end
     for (int r = 0; r < LANES; r++) begin
       o_valid_clear[r]      = ret_valid_r[r];
-      o_valid_clear_buf[r]  = info_buf_r[ret_tag_r[r]];
+      o_valid_clear_ram[r]  = ram_of(info_buf_r[ret_tag_r[r]]);
       o_valid_clear_quad[r] = info_quad_r[ret_tag_r[r]];
       for (int p = 0; p < 4; p++) begin
         o_valid_clear_pixels[r][p] = info_pixels_r[ret_tag_r[r]][p] &&

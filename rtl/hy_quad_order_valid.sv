@@ -10,24 +10,24 @@ module hy_quad_order_valid
 
     // Registered quads, read in the link stage and set at its end
     input  logic [LANES-1:0]                 i_set_valid,
-    input  logic [LANES-1:0][     BUF_W-1:0] i_reg_buf,
+    input  logic [LANES-1:0][ RAM_BUF_W-1:0] i_reg_ram,
     input  logic [LANES-1:0][QUAD_IDX_W-1:0] i_reg_quad,
     input  logic [LANES-1:0][           3:0] i_set_pixels,
     output logic [LANES-1:0][           3:0] o_read_pixels,
 
     // Retiring quads, pixels with no successor
     input logic [LANES-1:0]                 i_clear_valid,
-    input logic [LANES-1:0][     BUF_W-1:0] i_clear_buf,
+    input logic [LANES-1:0][ RAM_BUF_W-1:0] i_clear_ram,
     input logic [LANES-1:0][QUAD_IDX_W-1:0] i_clear_quad,
     input logic [LANES-1:0][           3:0] i_clear_pixels
 );
 
-  logic [TILE_BUFS-1:0][QUADS_PER_TILE-1:0][3:0] valid_r;
-  logic [TILE_BUFS-1:0][QUADS_PER_TILE-1:0][3:0] valid_nxt;
+  logic [TILE_RAMS-1:0][QUADS_PER_TILE-1:0][3:0] valid_r;
+  logic [TILE_RAMS-1:0][QUADS_PER_TILE-1:0][3:0] valid_nxt;
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      o_read_pixels[l] = valid_r[i_reg_buf[l]][i_reg_quad[l]];
+      o_read_pixels[l] = valid_r[i_reg_ram[l]][i_reg_quad[l]];
     end
   end
 
@@ -39,7 +39,7 @@ module hy_quad_order_valid
       if (i_clear_valid[r]) begin
         for (int p = 0; p < 4; p++) begin
           if (i_clear_pixels[r][p]) begin
-            valid_nxt[i_clear_buf[r]][i_clear_quad[r]][p] = 1'b0;
+            valid_nxt[i_clear_ram[r]][i_clear_quad[r]][p] = 1'b0;
           end
         end
       end
@@ -48,7 +48,7 @@ module hy_quad_order_valid
       if (i_set_valid[l]) begin
         for (int p = 0; p < 4; p++) begin
           if (i_set_pixels[l][p]) begin
-            valid_nxt[i_reg_buf[l]][i_reg_quad[l]][p] = 1'b1;
+            valid_nxt[i_reg_ram[l]][i_reg_quad[l]][p] = 1'b1;
           end
         end
       end
@@ -73,7 +73,7 @@ module hy_quad_order_valid
     if (i_rst_n) begin
       for (int r = 0; r < LANES; r++) begin
         if (i_clear_valid[r]) begin
-          assert ((valid_r[i_clear_buf[r]][i_clear_quad[r]] & i_clear_pixels[r]) == i_clear_pixels[r])
+          assert ((valid_r[i_clear_ram[r]][i_clear_quad[r]] & i_clear_pixels[r]) == i_clear_pixels[r])
           else $error("hy_quad_order_valid: clear of a pixel that is not valid");
         end
       end
