@@ -126,37 +126,73 @@ Every quad reserves a tag before the depth pipeline, from a free list per
 lane, so the depth pipeline never waits on the in-flight table. The first
 beat of a tile, quad or end token, claims the tile's buffer at the same
 point and waits until the buffer is free, so the per-block counts only ever
-belong to one tile. Quads surviving the early test register at one in-order
+belong to one tile. The claim may also wait for the tile that shares its RAM
+buffer (see Tile buffers). Quads surviving the early test register at one in-order
 stage against a per-pixel scoreboard and link behind the youngest in-flight
 quad of each pixel. Shader responses are written into a payload table banked
 by lane, and a quad is ready once it has returned and every predecessor link
 has been released. A picker per lane selects ready quads, the late ones are
 tested, and every quad blends and retires in per-pixel submission order. A
 beat without a late test skips the three stages of the late pipeline, which
-it may pass because no quad in flight there shares a pixel with it. The
-pickers take quads of a tile whose end has registered ahead of younger ones,
-because the next tile on that buffer waits for the last of them. The
-protocol is described with its model checks in the quad ordering document.
+it may pass because no quad in flight there shares a pixel with it. A picker
+takes a quad only while its tile buffer owns its RAM buffer, so the quads of
+a tile that claimed early are shaded but wait in the in-flight table until
+the color RAMs are theirs. The pickers take quads of a tile whose end has
+registered ahead of younger ones, because the next tile on that RAM buffer
+waits for the last of them. The protocol is described with its model checks
+in the quad ordering document.
 
 Tile buffers
 ============
 
-The large build has two tile buffers and the small build four, because a
-16x16 tile renders in less time than one shader latency plus the resolve of
-the tile before it, and the shader responses of a tile's last quads often
-come later than the latency's upper bound. Each buffer holds per-sample D24S8 and color in four quad
-banks. A tile is cleared by setting per-quad clear flags. A tile claims its
-buffer with its first beat into the early test, quad or end token, so a tile
-with no quad is still cleared or reloaded before it is read out.
+Both builds have four tile buffers, which hold the control state of a tile:
+the claim, the block and late counts, the clear flags, the coarse bounds and
+the tile's start and end information. The per-sample D24S8 and color and the
+ordering scoreboard are kept per RAM buffer, and the large build has two RAM
+buffers and the small build four. Tile buffer ``b`` keeps its samples in RAM
+buffer ``b`` mod ``TILE_RAMS``, so in the large build buffers 0 and 2 take
+turns in one RAM buffer and buffers 1 and 3 in the other. Tiles take the
+buffers in turn, and the owner of a RAM buffer is the oldest of its tile
+buffers not yet released. The parameters are given in the following table.
+
+==============  ===========  ===========
+Parameter       Large build  Small build
+==============  ===========  ===========
+``TILE_BUFS``   4            4
+``TILE_RAMS``   2            4
+==============  ===========  ===========
+
+A buffer is held after its tile's last quad by the shader responses of that
+tile's slowest quads and by the resolve, about 150 clocks in the large build
+(``make measure``). A tile with less work than that would wait for its RAM
+buffer if it could not claim a buffer of its own. A tile claims its buffer
+with its first beat into the early test, quad or end token, so a tile with
+no quad is still cleared or reloaded before it is read out. A tile is
+cleared by setting per-quad clear flags.
+
+The claim waits until the tile buffer is free. In the large build it also
+waits until the buffer that owns the RAM buffer, the one two tiles back, is
+done with depth and stencil: its end has passed the claim, none of its late
+quads is in flight (its late counts are zero), and it has no store or spill
+to read. A tile that reloads waits for that buffer's release, because the
+reload writes color as well. The late counts and the owner's operation are
+registered ahead of the claim. The new tile's early tests then use the depth-stencil RAMs while the
+owner's color still drains. The owner's last early tests are ahead of them
+in the same in-order pipeline, and the new tile reads through its own clear
+flags until it writes a word. The forwarding and stall checks compare tile
+buffers, not RAM words, so an owner's word is never forwarded into a read of
+the new tile. The issue stage arbitrates the tile buffers of one RAM buffer as
+one RAM. The color RAMs change hands at the owner's release, after which the
+pickers start taking the new tile's quads.
 
 Each bank is held in one-read one-write RAMs. A quad writes only the pixels
 it covers and the RAM wrapper writes whole words, so every color bank is
 split into one RAM per pixel, while a depth-stencil bank is one RAM written
-as whole quads. In the large build every bank of every buffer has RAMs of its
-own, 64 quads deep. In the small build a bank of one buffer is 16 quads, half
-of the shallowest macro. The four buffers then share one depth-stencil RAM
-per bank, and a quad of buffer ``b`` at bank row ``r`` is kept in word
-``16b + r``. A store read takes the RAM first, then the late test, then the
+as whole quads. In the large build every bank of each RAM buffer has RAMs of
+its own, 64 quads deep. In the small build a bank of one buffer is 16 quads,
+half of the shallowest macro. The four RAM buffers then share one
+depth-stencil RAM per bank, and a quad of buffer ``b`` at bank row ``r`` is
+kept in word ``16b + r``. A store read takes the RAM first, then the late test, then the
 early test, and a reload write waits for a clock in which no test writes the
 RAM. Because a test writes a fixed number of clocks after its read, two test
 writes never meet in one RAM.
@@ -219,7 +255,12 @@ last quad is in. The walk that issues the reads holds only the quads of spill
 rows.
 
 A tile buffer is released when every reader of it has finished: the resolve,
-and the depth-stencil store or the spill when there is one. Spills, reloads
+and the depth-stencil store or the spill when there is one. The resolve walk
+takes one tile at a time in end order and releases its buffer before it
+takes the next, so tiles are written back in walk order and the buffers of
+one RAM buffer are resolved and released in turn. A block of a tile that
+claimed ahead of its RAM buffer is not resolved early, because the walk
+reaches that tile only after the owner's release. Spills, reloads
 and stores move per-sample data straight between the tile buffer and AXI at
 the AXI rate. Tiles with no work in the final pass are written with the clear
 color by a separate engine and use no tile buffer. The end of a pass waits

@@ -8,7 +8,7 @@ The quad ordering unit (``hy_quad_order``) lets the shader cluster return
 quads in any order while every pixel sees its depth tests and blends in
 submission order. A quad reserves an in-flight tag before the depth pipeline.
 After the early test it registers against a per-pixel scoreboard, which holds
-for each pixel of each tile buffer the tag of the youngest quad in flight
+for each pixel of each RAM buffer the tag of the youngest quad in flight
 there. The new quad is linked as the successor of each such predecessor and
 gets a wait bit for that pixel. The quad is then sent to the shader. Once it
 has returned and all its wait bits are clear it is ready, a picker sends it to
@@ -82,7 +82,23 @@ claim raises ``o_tile_start_valid`` one clock later, which still sets the
 clear flags before the beat's early test reads them. A tile with ``op.reload`` set takes
 no beat until ``i_reload_done``. The buffer stays busy until
 ``i_buf_free_valid`` names it, and can be claimed again in that clock, so the
-block counts of a buffer only ever belong to one tile. The tile's end closes
+block counts of a buffer only ever belong to one tile.
+
+Tile buffers ``b`` and ``b + TILE_RAMS`` share a RAM buffer and are
+released in turn. The scoreboard is kept per RAM buffer, so a quad of a tile
+that claimed ahead of its RAM buffer links behind the owner's quads at the
+same pixels. Those retire before the new quad may be picked (below), so the
+link delays nothing, and the scoreboard keeps the size of the RAM buffers. A register per RAM buffer names its owner, the oldest of
+its tile buffers not yet released, and moves on at each release. When the
+claimed buffer is not the owner, the claim also waits until the owner is done
+with depth and stencil: its late counts are zero in every block and its tile
+has neither ``op.spill`` nor ``op.store_ds``. A tile with ``op.reload`` waits
+until its buffer is the owner. The late counts and the owner's operation are
+registered, so a late count that has just reached zero lets the claim through
+one clock later. A buffer released in the claim clock still shows its old
+tile's turn, so it counts as owner for its new tile only from the next clock.
+In the small build every tile buffer has a RAM buffer of its own and is
+always the owner. The tile's end closes
 the claim. It is the ``tile_last`` flag of lane 0, which the rasterizer sets on
 the tile's last quad beat when the end token is already queued behind that
 beat, and on the end token otherwise. A tile without quads therefore still
@@ -120,9 +136,15 @@ tag's returned bit is set. Any other response is dropped and pulses
 
 Each lane has one rotating picker per quad bank. The first choice of bank
 alternates between the lanes every clock, and the second lane picks from the
-other banks, so the two picks of one clock never share a quad bank. Within a
+other banks, so the two picks of one clock never share a quad bank. A quad is
+offered to the pickers only while its tile buffer owns its RAM buffer. The
+owner flag is kept per tag in a register, one clock behind the owner
+register, so it can only be late in setting. A buffer loses its RAM buffer
+only at its own release, when none of its quads is left, and a tag
+registered for another buffer returns from the shader two clocks after
+registration at the earliest. Within a
 bank, quads of a tile whose end has registered go ahead of the others.
-The next tile on that buffer waits for the last of them, and a rotating
+The next tile on that RAM buffer waits for the last of them, and a rotating
 picker under load can otherwise leave one quad waiting for tens of clocks. A lone
 pick of lane 1 leaves on position 0. The quad and payload RAMs are read in the
 pick clock, and their outputs hold the beat while ``i_ready_ready`` is low.
@@ -147,11 +169,13 @@ Scoreboard tags            4 x 128 x 32 bits    ``hy_ram_1r1w`` per quad bank
 Scoreboard valid           2 x 256 x 4 bits     Flops
 Successor tag and valid    4 x 256 x 9 bits     Flops, one table per pixel
 Wait bits                  256 x 4 bits         Flops
-Tag info (retirement)      256 x 19 bits        Flops
-Quad table                 2 x 128 x 417 bits   ``hy_ram_1r1w`` per lane
+Tag info (retirement)      256 x 20 bits        Flops
+Tag buffer and flags       256 x 4 bits         Flops (buffer, ended, owner)
+Quad table                 2 x 128 x 418 bits   ``hy_ram_1r1w`` per lane
 Payload table              2 x 128 x 356 bits   ``hy_ram_1r1w`` per lane
 Free lists                 2 x 128 bits         Flops
-Block and late counts      2 x 16 x 2 x 9 bits  Flops
+Block and late counts      4 x 16 x 2 x 9 bits  Flops
+RAM buffer owners          2 x 1 bit            Flops
 =========================  ===================  ==================================
 
 Every successor table is 2,304 bits and takes up to two links and two resets
@@ -160,15 +184,16 @@ per clock, so it is kept in flops.
 Ordering rules
 ==============
 
-The rules below were fixed by the protocol models, and the RTL
-follows them.
+The RTL follows the rules below.
 
 1. Reservation, the buffer claim and the late or early choice happen at one
    in-order stage before the depth pipeline. A demoted quad raises the late
    count like a quad that must be tested late, and the count falls at
    retirement.
 2. A tile's first quad (or its end token, for a tile without quads) waits
-   until its buffer is free.
+   until its buffer is free and, when its buffer shares a RAM buffer with an
+   older buffer not yet released, until that buffer has no late quad in
+   flight and no store or spill. A reloading tile waits for that release.
 3. The scoreboard tag word is read in the clock the beat is taken and used one
    clock later. The word written by the link stage in between is forwarded
    from a register, because the RAM returns the old word in that clock.
@@ -186,6 +211,12 @@ follows them.
 8. Registration clears the new tag's successor links, so stale links of an
    earlier use of the tag are never followed.
 9. A discarded or late-killed pixel retires in order like any other.
+10. A quad is picked only while its tile buffer owns its RAM buffer.
+
+Rules 1 to 9 were fixed by the protocol models. The RAM buffer turn of rules
+2 and 10 is not in the models. It is checked by assertions in
+``hy_quad_order_reserve`` and ``hy_quad_order_core`` and by the unit and
+top-level testbenches.
 
 Protocol models
 ===============
@@ -329,8 +360,9 @@ fair        Directed picker windows, one tile for each ordered pair of quad
 Quads fall in a window of 8x8 quads (2x2 in race mode, the whole tile in the
 rate check), so they collide often. Pairs lie in different quad banks, some
 render states need the late test, early kills are random per pixel, the
-shader returns in random order with random discard masks, and tiles reload at
-random.
+shader returns in random order with random discard masks, tiles reload at
+random, and one tile in five spills or stores its depth and stencil (not in
+the rate and fairness checks).
 
 A reference written from the specification checks, per pixel, that depth
 tests (early at the depth port, late at the ready port) and blends (at the
@@ -338,7 +370,10 @@ ready port) follow submission order. It also checks tag ownership from
 reservation to release, request and ready payloads, the lane of each request,
 the bank rule of paired picks, that no quad of a tile enters the depth
 pipeline before its reload, that a buffer is freed only with every quad of
-its tile retired, that every pixel finishes and every tag is released, and
+its tile retired, that a tile claims ahead of the release of the tile that
+shares its RAM buffer only when that tile has no late quad in flight, no
+store or spill and the new tile does not reload, that no quad is picked
+before that release, that every pixel finishes and every tag is released, and
 that progress never stops for 20,000 clocks. The rate check fails below 1.8
 requests per clock in the large build and 0.9 in the small one.
 
@@ -362,12 +397,12 @@ results of the last run are listed in the following table.
 ===========================================  ==========================================
 Run                                          Result
 ===========================================  ==========================================
-Large build, 6 seeds, fast, slow and race    Pass (82 to 167 races per race run)
-Small build, 6 seeds, fast, slow and race    Pass (59 to 89 races per race run)
-Rate check, large build                      1.948 requests per clock
-Rate check, small build                      0.997 requests per clock
+Large build, 6 seeds, fast, slow and race    Pass (71 to 129 races per race run)
+Small build, 6 seeds, fast, slow and race    Pass (44 to 81 races per race run)
+Rate check, large build                      1.977 requests per clock
+Rate check, small build                      0.999 requests per clock
 Fairness check, both builds                  Pass (target always on beat 2)
-Fault: no same-clock retire compare          Fails in 12 of 12 runs (stall)
+Fault: no same-clock retire compare          Fails in 11 of 12 runs (stall)
 Fault: no scoreboard forwarding              Fails in 12 of 12 runs (stall or order)
 ===========================================  ==========================================
 
