@@ -223,7 +223,7 @@ Protocol models
 
 Two Murphi models check the protocol. ``make model`` generates both with
 rumur, compiles them with ``-O2 -mcx16`` and runs them, and fails when either
-finds an error or runs past ``MODEL_TIMEOUT`` (600 s). It then runs six fault
+finds an error or runs past ``MODEL_TIMEOUT`` (600 s). It then runs eight fault
 variants, each with one design rule switched off, and fails unless each gives
 a counterexample.
 
@@ -236,14 +236,25 @@ successors of live predecessors, and the scoreboard holds only live tails.
 Every quad eventually retires: from every reachable state a state with no
 quad in flight is reachable.
 
-The models and their results are listed in the following table. Times were
-measured on an 8-thread host with a load average of about 25 from other jobs
-(the pipeline model took 190 s on the idle host).
+The message model also keeps the scoreboard and the ghost queues per RAM
+buffer, with its two tile buffers on one RAM buffer, so depth tests and
+blends are checked in submission order across the two tiles at a RAM pixel.
+A ghost flag per pixel records a blend since the tile's claim, and the
+resolve, which the model releases in turn on the RAM buffer, must find no
+such flag of the other tile buffer.
+
+The models and their results are listed in the following table. The pipeline
+model's time was measured with 8 threads at a load average of about 25 from
+other jobs (it took 190 s on the idle host), and the message model's with 2
+threads at a load average of about 4. With two tile buffers on two RAM
+buffers the message model did not finish within 900 s (8.7 million states
+explored), so that configuration is not checked.
 
 =====================  =================================================  ===========  ======
 Model                  Size                                               States       Time
 =====================  =================================================  ===========  ======
-``hy_order_msg.m``     3 tags, 2 pixels, 2 buffers, depth queue of 4      1,193,564    126 s
+``hy_order_msg.m``     3 tags, 2 pixels, 2 buffers on 1 RAM buffer,       1,349,748    150 s
+                       depth queue of 4
 ``hy_order_pipe.m``    3 tags on 2 lanes, 2 pixels, 2 buffers, queue 1    3,069,297    257 s
 =====================  =================================================  ===========  ======
 
@@ -335,6 +346,18 @@ testbenches.
        and blends out of order.
      - A, B and C at one pixel, with A retiring in B's link clock and C
        registered before B retires. The blends must be A, B, C.
+   * - RAM claim (2)
+     - Tile 0 (buffer 0) holds a late quad A at pixel p. Tile 1 (buffer 1,
+       same RAM buffer) claims and its quad C at p is tested early before
+       A's late test.
+     - A depth-writing shader in one tile and an early state at the same
+       position two tiles later, with the first shader held long. The
+       depth results must match the reference.
+   * - Owner pick (10)
+     - Tile 1's quad B at p links behind tile 0's A, is picked once A
+       retires and blends before tile 0 is resolved.
+     - Two tiles on one RAM buffer with the first tile's resolve held back.
+       The resolved image of the first tile must match the reference.
 
 Unit testbench
 ==============

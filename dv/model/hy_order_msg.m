@@ -10,16 +10,20 @@ const
   TAG_COUNT    : 3;
   PIXEL_COUNT  : 2;
   BUFFER_COUNT : 2;
+  RAM_COUNT    : 1;
   PIPE_DEPTH   : 4;
 
   -- Each rule is one decision of the protocol; a fault run turns one off.
   RULE_DEMOTE      : true;  -- early quads behind a late one in the block go late
   RULE_CLAIM_WAITS : true;  -- a tile's first quad waits for a free buffer
+  RULE_RAM_CLAIM   : true;  -- and for the RAM owner's late quads to retire
+  RULE_OWNER_PICK  : true;  -- only the RAM owner's quads are picked
 
 type
   tag_t      : scalarset(TAG_COUNT);
   pixel_t    : 0..PIXEL_COUNT-1;
   buffer_t   : 0..BUFFER_COUNT-1;
+  ram_t      : 0..RAM_COUNT-1;
   count_t    : 0..TAG_COUNT;
   slot_t     : 0..TAG_COUNT-1;
   pipe_len_t : 0..PIPE_DEPTH;
@@ -61,6 +65,7 @@ type
   -- Ghost submission order per pixel
   order_entry_t : record
     tag    : tag_t;
+    buffer : buffer_t;
     tested : boolean;
   end;
 
@@ -74,6 +79,13 @@ type
     generation : boolean;
     count      : count_t;
     late_count : count_t;
+    written    : mask_t;  -- ghost: a blend wrote the pixel since the claim
+  end;
+
+  -- Buffers b, b + RAM_COUNT, ... keep their samples and scoreboard in RAM
+  -- buffer b mod RAM_COUNT, and take turns in it.
+  ram_rec_t : record
+    owner      : buffer_t;
     scoreboard : array [pixel_t] of link_t;
     order      : array [pixel_t] of order_queue_t;
   end;
@@ -87,6 +99,7 @@ type
 var
   quad           : array [tag_t] of quad_t;
   tile_buffer    : array [buffer_t] of buffer_rec_t;
+  ram            : array [ram_t] of ram_rec_t;
   pipe           : array [pipe_idx_t] of pipe_entry_t;
   pipe_length    : pipe_len_t;
   raster_buffer  : buffer_t;
@@ -99,6 +112,16 @@ var
 function mask_empty(m : mask_t) : boolean;
 begin
   return forall p : pixel_t do !m[p] end;
+end;
+
+function ram_of(b : buffer_t) : ram_t;
+begin
+  return b % RAM_COUNT;
+end;
+
+function owns(b : buffer_t) : boolean;
+begin
+  return ram[ram_of(b)].owner = b;
 end;
 
 function live(t : tag_t) : boolean;
@@ -145,10 +168,10 @@ end;
 function order_position(b : buffer_t; p : pixel_t; t : tag_t) : count_t;
 var position : count_t;
 begin
-  position := tile_buffer[b].order[p].length;
+  position := ram[ram_of(b)].order[p].length;
   for i : slot_t do
-    if i < tile_buffer[b].order[p].length &
-       tile_buffer[b].order[p].entry[i].tag = t then
+    if i < ram[ram_of(b)].order[p].length &
+       ram[ram_of(b)].order[p].entry[i].tag = t then
       position := i;
     end;
   end;
@@ -158,14 +181,14 @@ end;
 procedure order_remove(b : buffer_t; p : pixel_t; position : count_t);
 var length : count_t;
 begin
-  length := tile_buffer[b].order[p].length;
+  length := ram[ram_of(b)].order[p].length;
   for i : slot_t do
     if i >= position & i + 1 < length then
-      tile_buffer[b].order[p].entry[i] := tile_buffer[b].order[p].entry[i + 1];
+      ram[ram_of(b)].order[p].entry[i] := ram[ram_of(b)].order[p].entry[i + 1];
     end;
   end;
-  undefine tile_buffer[b].order[p].entry[length - 1];
-  tile_buffer[b].order[p].length := length - 1;
+  undefine ram[ram_of(b)].order[p].entry[length - 1];
+  ram[ram_of(b)].order[p].length := length - 1;
 end;
 
 -- A depth test at a pixel must follow every older quad's test there.
@@ -173,22 +196,22 @@ procedure depth_test(b : buffer_t; p : pixel_t; t : tag_t);
 var position : count_t;
 begin
   position := order_position(b, p, t);
-  assert position < tile_buffer[b].order[p].length "depth test of unknown quad";
-  assert !tile_buffer[b].order[p].entry[position].tested "second depth test";
+  assert position < ram[ram_of(b)].order[p].length "depth test of unknown quad";
+  assert !ram[ram_of(b)].order[p].entry[position].tested "second depth test";
   for i : slot_t do
     if i < position then
-      assert tile_buffer[b].order[p].entry[i].tested "depth test out of order";
+      assert ram[ram_of(b)].order[p].entry[i].tested "depth test out of order";
     end;
   end;
-  tile_buffer[b].order[p].entry[position].tested := true;
+  ram[ram_of(b)].order[p].entry[position].tested := true;
 end;
 
 -- A blend (or its skip) at a pixel must be the oldest one left there.
 procedure blend(b : buffer_t; p : pixel_t; t : tag_t);
 begin
-  assert tile_buffer[b].order[p].length > 0 "blend of unknown quad";
-  assert tile_buffer[b].order[p].entry[0].tag = t "blend out of order";
-  assert tile_buffer[b].order[p].entry[0].tested "blend before depth test";
+  assert ram[ram_of(b)].order[p].length > 0 "blend of unknown quad";
+  assert ram[ram_of(b)].order[p].entry[0].tag = t "blend out of order";
+  assert ram[ram_of(b)].order[p].entry[0].tested "blend before depth test";
   order_remove(b, p, 0);
 end;
 
@@ -207,6 +230,9 @@ end;
 procedure claim();
 begin
   if !raster_claimed then
+    for p : pixel_t do
+      tile_buffer[raster_buffer].written[p] := false;
+    end;
     tile_buffer[raster_buffer].state := BUFFER_OPEN;
     tile_buffer[raster_buffer].generation :=
       !tile_buffer[raster_buffer].generation;
@@ -214,10 +240,15 @@ begin
   end;
 end;
 
+-- A buffer whose RAM buffer still has an older owner may be claimed once
+-- the owner has no late quad left
 function can_claim() : boolean;
+var owner : buffer_t;
 begin
-  return raster_claimed | tile_buffer[raster_buffer].state = BUFFER_FREE |
-         !RULE_CLAIM_WAITS;
+  owner := ram[ram_of(raster_buffer)].owner;
+  return raster_claimed | !RULE_CLAIM_WAITS |
+         (tile_buffer[raster_buffer].state = BUFFER_FREE &
+          (owner = raster_buffer | tile_buffer[owner].late_count = 0 | !RULE_RAM_CLAIM));
 end;
 
 -- ----------------------------------------------------------------------------
@@ -245,10 +276,11 @@ ruleset t : tag_t; c0 : boolean; c1 : boolean; forced_late : boolean do
     end;
     for p : pixel_t do
       if quad[t].coverage[p] then
-        tile_buffer[b].order[p].entry[tile_buffer[b].order[p].length].tag := t;
-        tile_buffer[b].order[p].entry[tile_buffer[b].order[p].length].tested :=
+        ram[ram_of(b)].order[p].entry[ram[ram_of(b)].order[p].length].tag := t;
+        ram[ram_of(b)].order[p].entry[ram[ram_of(b)].order[p].length].buffer := b;
+        ram[ram_of(b)].order[p].entry[ram[ram_of(b)].order[p].length].tested :=
           false;
-        tile_buffer[b].order[p].length := tile_buffer[b].order[p].length + 1;
+        ram[ram_of(b)].order[p].length := ram[ram_of(b)].order[p].length + 1;
       end;
     end;
     pipe[pipe_length].is_end := false;
@@ -337,16 +369,16 @@ ruleset s0 : boolean; s1 : boolean do
       quad[t].wait[p] := false;
       clear_link(quad[t].successor[p]);
       if quad[t].coverage[p] then
-        if tile_buffer[b].scoreboard[p].valid then
-          predecessor := tile_buffer[b].scoreboard[p].tag;
+        if ram[ram_of(b)].scoreboard[p].valid then
+          predecessor := ram[ram_of(b)].scoreboard[p].tag;
           assert registered(predecessor) "scoreboard holds a dead quad";
           assert !quad[predecessor].successor[p].valid "second successor";
           quad[predecessor].successor[p].valid := true;
           quad[predecessor].successor[p].tag := t;
           quad[t].wait[p] := true;
         end;
-        tile_buffer[b].scoreboard[p].valid := true;
-        tile_buffer[b].scoreboard[p].tag := t;
+        ram[ram_of(b)].scoreboard[p].valid := true;
+        ram[ram_of(b)].scoreboard[p].tag := t;
       end;
     end;
     quad[t].state := TAG_SHADER;
@@ -376,7 +408,8 @@ end;
 
 ruleset t : tag_t do
   rule "pick"
-    quad[t].state = TAG_RETURNED & mask_empty(quad[t].wait)
+    quad[t].state = TAG_RETURNED & mask_empty(quad[t].wait) &
+    (owns(quad[t].buffer) | !RULE_OWNER_PICK)
   ==>
   var b : buffer_t;
   begin
@@ -387,6 +420,7 @@ ruleset t : tag_t do
           depth_test(b, p, t);
         end;
         blend(b, p, t);
+        tile_buffer[b].written[p] := true;
       end;
     end;
     quad[t].state := TAG_BLEND;
@@ -414,9 +448,9 @@ ruleset t : tag_t do
           assert quad[successor].wait[p] "wait bit already clear";
           quad[successor].wait[p] := false;
         else
-          assert tile_buffer[b].scoreboard[p].valid &
-                 tile_buffer[b].scoreboard[p].tag = t "scoreboard lost its tail";
-          clear_link(tile_buffer[b].scoreboard[p]);
+          assert ram[ram_of(b)].scoreboard[p].valid &
+                 ram[ram_of(b)].scoreboard[p].tag = t "scoreboard lost its tail";
+          clear_link(ram[ram_of(b)].scoreboard[p]);
         end;
       end;
     end;
@@ -431,19 +465,33 @@ ruleset t : tag_t do
 end;
 
 -- ----------------------------------------------------------------------------
--- Resolve frees the buffer
+-- Resolve frees the buffer, in turn on its RAM buffer
 -- ----------------------------------------------------------------------------
 
+-- The resolve reads every pixel of the RAM buffer, so no other buffer on it
+-- may have blended since its own claim.
 ruleset b : buffer_t do
   rule "resolve"
-    tile_buffer[b].state = BUFFER_ENDED & tile_buffer[b].count = 0
+    tile_buffer[b].state = BUFFER_ENDED & tile_buffer[b].count = 0 & owns(b)
   ==>
   begin
     for p : pixel_t do
-      assert tile_buffer[b].order[p].length = 0 "quad lost before resolve";
-      assert !tile_buffer[b].scoreboard[p].valid "scoreboard left set";
+      for i : slot_t do
+        if i < ram[ram_of(b)].order[p].length then
+          assert ram[ram_of(b)].order[p].entry[i].buffer != b "quad lost before resolve";
+        end;
+      end;
+      assert !(ram[ram_of(b)].scoreboard[p].valid &
+               quad[ram[ram_of(b)].scoreboard[p].tag].buffer = b) "scoreboard left set";
+      for other : buffer_t do
+        if other != b & ram_of(other) = ram_of(b) then
+          assert !tile_buffer[other].written[p] "RAM buffer written before the owner's resolve";
+        end;
+      end;
+      tile_buffer[b].written[p] := false;
     end;
     tile_buffer[b].state := BUFFER_FREE;
+    ram[ram_of(b)].owner := (b + RAM_COUNT) % BUFFER_COUNT;
   end;
 end;
 
@@ -462,9 +510,15 @@ begin
     tile_buffer[b].count := 0;
     tile_buffer[b].late_count := 0;
     for p : pixel_t do
-      clear_link(tile_buffer[b].scoreboard[p]);
-      tile_buffer[b].order[p].length := 0;
-      undefine tile_buffer[b].order[p].entry;
+      tile_buffer[b].written[p] := false;
+    end;
+  end;
+  for r : ram_t do
+    ram[r].owner := r;
+    for p : pixel_t do
+      clear_link(ram[r].scoreboard[p]);
+      ram[r].order[p].length := 0;
+      undefine ram[r].order[p].entry;
     end;
   end;
   undefine pipe;
@@ -490,12 +544,12 @@ invariant "tag owned once"
   end;
 
 invariant "scoreboard holds the live tail"
-  forall b : buffer_t do forall p : pixel_t do
-    tile_buffer[b].scoreboard[p].valid ->
-    (registered(tile_buffer[b].scoreboard[p].tag) &
-     quad[tile_buffer[b].scoreboard[p].tag].buffer = b &
-     quad[tile_buffer[b].scoreboard[p].tag].coverage[p] &
-     !quad[tile_buffer[b].scoreboard[p].tag].successor[p].valid)
+  forall r : ram_t do forall p : pixel_t do
+    ram[r].scoreboard[p].valid ->
+    (registered(ram[r].scoreboard[p].tag) &
+     ram_of(quad[ram[r].scoreboard[p].tag].buffer) = r &
+     quad[ram[r].scoreboard[p].tag].coverage[p] &
+     !quad[ram[r].scoreboard[p].tag].successor[p].valid)
   end end;
 
 invariant "wait bits only on live predecessors"
@@ -503,7 +557,7 @@ invariant "wait bits only on live predecessors"
     (registered(s) & quad[s].wait[p]) ->
     exists t : tag_t do
       registered(t) & quad[t].successor[p].valid &
-      quad[t].successor[p].tag = s & quad[t].buffer = quad[s].buffer
+      quad[t].successor[p].tag = s & ram_of(quad[t].buffer) = ram_of(quad[s].buffer)
     end
   end end;
 
@@ -512,7 +566,7 @@ invariant "successor links are live and waiting"
     (registered(t) & quad[t].successor[p].valid) ->
     (registered(quad[t].successor[p].tag) &
      quad[quad[t].successor[p].tag].wait[p] &
-     quad[quad[t].successor[p].tag].buffer = quad[t].buffer)
+     ram_of(quad[quad[t].successor[p].tag].buffer) = ram_of(quad[t].buffer))
   end end;
 
 invariant "counts match live quads"

@@ -14,6 +14,8 @@ MODEL_NAMES    := hy_order_msg hy_order_pipe
 # Fault runs: one design rule turned off, each must give a counterexample
 MODEL_FAULTS   := hy_order_msg.RULE_DEMOTE \
                   hy_order_msg.RULE_CLAIM_WAITS \
+                  hy_order_msg.RULE_RAM_CLAIM \
+                  hy_order_msg.RULE_OWNER_PICK \
                   hy_order_pipe.RULE_FORWARD_TAG \
                   hy_order_pipe.RULE_VALID_AT_REG1 \
                   hy_order_pipe.RULE_RETIRE_COMPARE \
