@@ -145,60 +145,62 @@ in the quad ordering document.
 Tile buffers
 ============
 
-Both builds have four tile buffers, which hold the control state of a tile:
-the claim, the block and late counts, the clear flags, the coarse bounds and
-the tile's start and end information. The per-sample D24S8 and color and the
-ordering scoreboard are kept per RAM buffer, and the large build has two RAM
-buffers and the small build four. Tile buffer ``b`` keeps its samples in RAM
-buffer ``b`` mod ``TILE_RAMS``, so in the large build buffers 0 and 2 take
-turns in one RAM buffer and buffers 1 and 3 in the other. Tiles take the
-buffers in turn, and the owner of a RAM buffer is the oldest of its tile
-buffers not yet released. The parameters are given in the following table.
+The large build has four tile buffers and the small build eight. They hold the
+control state of a tile: the claim, the block and late counts, the clear
+flags, the coarse bounds and the tile's start and end information. The
+per-sample D24S8 and color and the ordering scoreboard are kept per RAM
+buffer, and the large build has two RAM buffers and the small build four. Tile
+buffer ``b`` keeps its samples in RAM buffer ``b`` mod ``TILE_RAMS``, so in
+the large build buffers 0 and 2 take turns in one RAM buffer and buffers 1 and
+3 in the other, and in the small build buffers ``b`` and ``b + 4`` share one.
+Tiles take the buffers in turn, and the owner of a RAM buffer is the oldest of
+its tile buffers not yet released. The parameters are given in the following
+table.
 
 ==============  ===========  ===========
 Parameter       Large build  Small build
 ==============  ===========  ===========
-``TILE_BUFS``   4            4
+``TILE_BUFS``   4            8
 ``TILE_RAMS``   2            4
 ==============  ===========  ===========
 
 A buffer is held after its tile's last quad by the shader responses of that
 tile's slowest quads and by the resolve, about 150 clocks in the large build
-(``make measure``). A tile with less work than that would wait for its RAM
-buffer if it could not claim a buffer of its own. A tile claims its buffer
-with its first beat into the early test, quad or end token, so a tile with
-no quad is still cleared or reloaded before it is read out. A tile is
-cleared by setting per-quad clear flags.
+and 140 in the small build (``make measure``). A tile with less work than that
+would wait for its RAM buffer if it could not claim a buffer of its own. A
+tile claims its buffer with its first beat into the early test, quad or end
+token, so a tile with no quad is still cleared or reloaded before it is read
+out. A tile is cleared by setting per-quad clear flags.
 
-The claim waits until the tile buffer is free. In the large build it also
-waits until the buffer that owns the RAM buffer, the one two tiles back, is
-done with depth and stencil: its end has passed the claim, none of its late
-quads is in flight (its late counts are zero), and it has no store or spill
-to read. A tile that reloads waits for that buffer's release, because the
-reload writes color as well. The late counts and the owner's operation are
-registered ahead of the claim. The new tile's early tests then use the depth-stencil RAMs while the
-owner's color still drains. The owner's last early tests are ahead of them
-in the same in-order pipeline, and the new tile reads through its own clear
-flags until it writes a word. The forwarding and stall checks compare tile
-buffers, not RAM words, so an owner's word is never forwarded into a read of
-the new tile. The issue stage arbitrates the tile buffers of one RAM buffer as
-one RAM. The color RAMs change hands at the owner's release, after which the
-pickers start taking the new tile's quads.
+The claim waits until the tile buffer is free. It also waits until the buffer
+that owns the RAM buffer (two tiles back in the large build, four in the small
+build) is done with depth and stencil: its end has passed the claim, none of
+its late quads is in flight (its late counts are zero), and it has no store or
+spill to read. A tile that reloads waits for that buffer's release, because
+the reload writes color as well. The late counts and the owner's operation are
+registered ahead of the claim. The new tile's early tests then use the
+depth-stencil RAMs while the owner's color still drains. The owner's last
+early tests are ahead of them in the same in-order pipeline, and the new tile
+reads through its own clear flags until it writes a word. The forwarding and
+stall checks compare tile buffers, not RAM words, so an owner's word is never
+forwarded into a read of the new tile. The issue stage arbitrates the tile
+buffers of one RAM buffer as one RAM. The color RAMs change hands at the
+owner's release, after which the pickers start taking the new tile's quads.
 
-Each bank is held in one-read one-write RAMs. A quad writes only the pixels
-it covers and the RAM wrapper writes whole words, so every color bank is
-split into one RAM per pixel, while a depth-stencil bank is one RAM written
-as whole quads. In the large build every bank of each RAM buffer has RAMs of
-its own, 64 quads deep. In the small build a bank of one buffer is 16 quads,
-half of the shallowest macro. The four RAM buffers then share one
-depth-stencil RAM per bank, and a quad of buffer ``b`` at bank row ``r`` is
-kept in word ``16b + r``. A store read takes the RAM first, then the late test, then the
+Each bank is held in one-read one-write RAMs. A quad writes only the pixels it
+covers and the RAM wrapper writes whole words, so every color bank is split
+into one RAM per pixel, while a depth-stencil bank is one RAM written as whole
+quads. In the large build every bank of each RAM buffer has RAMs of its own,
+64 quads deep. In the small build a bank of one buffer is 16 quads, half of
+the shallowest macro. The four RAM buffers then share one depth-stencil RAM
+per bank, and a quad of RAM buffer ``m`` at bank row ``r`` is kept in word
+``16m + r``. A store read takes the RAM first, then the late test, then the
 early test, and a reload write waits for a clock in which no test writes the
 RAM. Because a test writes a fixed number of clocks after its read, two test
 writes never meet in one RAM.
 
 The small build's color banks are shared in the same way, with one RAM per
-bank and pixel holding that pixel of every buffer at word ``16b + r``. The
+bank and pixel holding that pixel of every RAM buffer at word ``16m + r``. The
 blend lane reads a quad's destination only when the quad needs it, that is,
 when a covered pixel is not cleared and is blended, has a channel masked or
 has a sample uncovered. A resolve read of a bank waits while the lane reads

@@ -97,8 +97,8 @@ until its buffer is the owner. The late counts and the owner's operation are
 registered, so a late count that has just reached zero lets the claim through
 one clock later. A buffer released in the claim clock still shows its old
 tile's turn, so it counts as owner for its new tile only from the next clock.
-In the small build every tile buffer has a RAM buffer of its own and is
-always the owner. The tile's end closes
+The small build has eight tile buffers over four RAM buffers, and the same
+rules apply. The tile's end closes
 the claim. It is the ``tile_last`` flag of lane 0, which the rasterizer sets on
 the tile's last quad beat when the end token is already queued behind that
 beat, and on the end token otherwise. A tile without quads therefore still

@@ -69,7 +69,7 @@ module hy_blend_mem
   localparam int GROUPS = SHARED ? BANKS : BUFFERS * BANKS;
   localparam int GROUP_W = $clog2(GROUPS);
   localparam int RAM_DEPTH = SHARED ? BUFFERS * BANK_DEPTH : BANK_DEPTH;
-  localparam int RAM_AW = SHARED ? BUF_W + BANK_AW : BANK_AW;
+  localparam int RAM_AW = SHARED ? $clog2(BUFFERS) + BANK_AW : BANK_AW;
 
   typedef logic [PIXELS-1:0][PIXEL_W-1:0] quad_word_t;
 

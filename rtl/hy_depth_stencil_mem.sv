@@ -51,7 +51,7 @@ module hy_depth_stencil_mem
   localparam int RAMS = SHARED ? BANKS : RAM_BUFS * BANKS;
   localparam int RAM_W = $clog2(RAMS);
   localparam int RAM_DEPTH = SHARED ? RAM_BUFS * BANK_ROWS : BANK_ROWS;
-  localparam int RAM_AW = SHARED ? BUF_W + ROW_W : ROW_W;
+  localparam int RAM_AW = SHARED ? $clog2(RAM_BUFS) + ROW_W : ROW_W;
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [RAM_W-1:0] ram_of(int buf_id, int bank);

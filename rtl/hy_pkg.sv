@@ -13,7 +13,7 @@ package hy_pkg;
   localparam int TILE_PX = 16;
   localparam int LANES = 1;
   localparam int TAGS = 128;
-  localparam int TILE_BUFS = 4;
+  localparam int TILE_BUFS = 8;
   localparam int TILE_RAMS = 4;
   localparam int AXI_DW = 128;
   localparam int MAX_RT_PX = 4096;

@@ -25,7 +25,7 @@
 #ifdef HY_TB_SMALL
 static const int LANES = 1;
 static const int BUILD_TAGS = 128;
-static const int TILE_BUFS = 4;
+static const int TILE_BUFS = 8;
 static const int TILE_RAMS = 4;
 static const int TILE_PX = 16;
 #else
