@@ -68,10 +68,9 @@ struct Occupancy {
   bool                         negative = false;
 
   void clock(Harness& harness, uint64_t now) {
-    // Tile info packs op (3 bits) and seq (8 bits) below the buffer id, and
-    // both builds have four tile buffers
+    // Tile info packs op (3 bits) and seq (8 bits) below the buffer id
     const int      buffer_lsb  = 11;
-    const uint32_t buffer_mask = 3u;
+    const uint32_t buffer_mask = build().small ? 7u : 3u;
     if (tile_end_valid.value()) ended[(tile_end.value() >> buffer_lsb) & buffer_mask] = now;
     if (buf_free_valid.value()) {
       auto found = ended.find(buf_free_id.value());
