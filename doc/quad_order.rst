@@ -413,20 +413,25 @@ the held beat adds one. A picker that lets the busy bank keep priority
 instead delays the target until the pool has drained, which is 12 beats or
 more.
 
-Two fault builds drop one line of the link stage and compile the RTL
-assertions out, so that the testbench's own checks must catch them. The
-results of the last run are listed in the following table.
+Four fault builds each change one line and compile the RTL assertions out,
+so that the testbench's own checks must catch them. Two drop a rule of the
+link stage, one lets the pickers take quads of a tile buffer that does not
+own its RAM buffer, and one lets a tile claim ahead of the owner without
+waiting for it. The results of the last run are listed in the following
+table.
 
 ===========================================  ==========================================
 Run                                          Result
 ===========================================  ==========================================
 Large build, 6 seeds, fast, slow and race    Pass (71 to 129 races per race run)
-Small build, 6 seeds, fast, slow and race    Pass (44 to 81 races per race run)
+Small build, 6 seeds, fast, slow and race    Pass (51 to 80 races per race run)
 Rate check, large build                      1.977 requests per clock
 Rate check, small build                      0.999 requests per clock
 Fairness check, both builds                  Pass (target always on beat 2)
 Fault: no same-clock retire compare          Fails in 11 of 12 runs (stall)
 Fault: no scoreboard forwarding              Fails in 12 of 12 runs (stall or order)
+Fault: pick before the owner's release       Fails in 9 of 12 runs (pick check)
+Fault: claim with the owner's late quads     Fails in 12 of 12 runs (claim check)
 ===========================================  ==========================================
 
 Known limitations
@@ -440,9 +445,11 @@ and the 128-bit rotating pickers with their choice between ended-tile and
 other tags.
 
 The rate check measures the unit alone with tiles long enough to hide the
-buffer turn. With tiles shorter than about one shader latency the large build
-falls to about 1.3 requests per clock in the same environment, because a tile
-waits for its buffer. The directed tests from the counterexamples are
+buffer turn. Shorter tiles still wait for tile buffers, because a buffer is
+held until its tile's last quad has returned and retired. In the rate
+environment with 100 tiles of up to 10, 20 and 40 triangles (about 35, 75 and
+150 quads a tile) the large build gave 0.532, 0.902 and 1.362 requests per
+clock on seed 1. The directed tests from the counterexamples are
 described but not written as such. The race mode aims at rules 4 to 6, and
 the fault builds show that the random runs reach the cases of rules 3 and 5.
 Reset in mid-traffic is not tested by the unit testbench. The picker's

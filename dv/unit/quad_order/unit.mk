@@ -19,13 +19,21 @@ QO_SEEDS  ?= 1 2 3 4 5 6
 QO_MIN_RATE_large := 1.8
 QO_MIN_RATE_small := 0.9
 
-# Fault builds: each drops one rule from a copy of the link stage and is
-# built without the RTL assertions, so the testbench's own checks must fail.
+# Fault builds: each drops one rule from a copy of one file and is built
+# without the RTL assertions, so the testbench's own checks must fail.
 # compare: a predecessor retiring in the link clock is still linked.
 # forward: the scoreboard word written one clock earlier is not forwarded.
-QO_FAULTS      := compare forward
+# owner: quads are picked before their tile buffer owns its RAM buffer.
+# claim: a tile claims ahead of the RAM buffer's owner without waiting for it.
+QO_FAULTS      := compare forward owner claim
+QO_FILE_compare := hy_quad_order_link
+QO_FILE_forward := hy_quad_order_link
+QO_FILE_owner   := hy_quad_order_core
+QO_FILE_claim   := hy_quad_order_reserve
 QO_SED_compare := s/if (ret_valid_r\[r\] && (ret_tag_r\[r\] == reg_pred\[l\]\[p\])) begin/if (0) begin/
 QO_SED_forward := s/if (fwd_valid_r\[reg_bank\[l\]\] && (fwd_addr_r\[reg_bank\[l\]\] == reg_addr\[l\])) begin/if (0) begin/
+QO_SED_owner   := s/assign owned_tags = owned_tags_r;/assign owned_tags = owned_tags_r | ~owned_tags_r;/
+QO_SED_claim   := s/ds_done\[b\] = claim_owned\[b\] ||/ds_done[b] = 1 ||/
 
 .PHONY: test-quad-order test-quad-order-reduced
 
@@ -40,16 +48,16 @@ endef
 $(foreach b,$(BUILDS),$(eval $(call QO_BUILD,$(b))))
 
 define QO_FAULT_BUILD
-$(QO_OUT)/fault_$(1)/hy_quad_order_link.sv: rtl/hy_quad_order_link.sv
+$(QO_OUT)/fault_$(1)/$(QO_FILE_$(1)).sv: rtl/$(QO_FILE_$(1)).sv
 	@mkdir -p $$(@D)
 	sed '$(QO_SED_$(1))' $$< > $$@
 	@! cmp -s $$< $$@ || { echo "quad order fault $(1) not applied"; rm -f $$@; exit 1; }
 
-$(QO_OUT)/fault_$(1)/tb_quad_order: $(QO_RTL) $(QO_SRCS) $(QO_OUT)/fault_$(1)/hy_quad_order_link.sv
+$(QO_OUT)/fault_$(1)/tb_quad_order: $(QO_RTL) $(QO_SRCS) $(QO_OUT)/fault_$(1)/$(QO_FILE_$(1)).sv
 	@mkdir -p $(QO_OUT)/fault_$(1)/obj
 	$(VERILATOR) $(QO_VFLAGS) -DSYNTHESIS -CFLAGS "-O2 -std=c++17" \
 	  --Mdir $(QO_OUT)/fault_$(1)/obj -o $$(abspath $$@) \
-	  $$(subst rtl/hy_quad_order_link.sv,$(QO_OUT)/fault_$(1)/hy_quad_order_link.sv,$(QO_RTL)) \
+	  $$(subst rtl/$(QO_FILE_$(1)).sv,$(QO_OUT)/fault_$(1)/$(QO_FILE_$(1)).sv,$(QO_RTL)) \
 	  $(abspath $(QO_SRCS))
 endef
 
