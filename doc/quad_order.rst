@@ -79,31 +79,31 @@ Reservation
 A beat whose lane 0 quad has ``tile_first`` set claims its tile buffer, but
 only when the buffer is free, and the beat is taken in the claim clock. The
 claim raises ``o_tile_start_valid`` one clock later, which still sets the
-clear flags before the beat's early test reads them. A tile with ``op.reload`` set takes
-no beat until ``i_reload_done``. The buffer stays busy until
+clear flags before the beat's early test reads them. A tile with ``op.reload``
+set takes no beat until ``i_reload_done``. The buffer stays busy until
 ``i_buf_free_valid`` names it, and can be claimed again in that clock, so the
-block counts of a buffer only ever belong to one tile.
-
-Tile buffers ``b`` and ``b + TILE_RAMS`` share a RAM buffer and are
-released in turn. The scoreboard is kept per RAM buffer, so a quad of a tile
-that claimed ahead of its RAM buffer links behind the owner's quads at the
-same pixels. Those retire before the new quad may be picked (below), so the
-link delays nothing, and the scoreboard keeps the size of the RAM buffers. A register per RAM buffer names its owner, the oldest of
-its tile buffers not yet released, and moves on at each release. When the
-claimed buffer is not the owner, the claim also waits until the owner is done
-with depth and stencil: its late counts are zero in every block and its tile
-has neither ``op.spill`` nor ``op.store_ds``. A tile with ``op.reload`` waits
-until its buffer is the owner. The late counts and the owner's operation are
-registered, so a late count that has just reached zero lets the claim through
-one clock later. A buffer released in the claim clock still shows its old
-tile's turn, so it counts as owner for its new tile only from the next clock.
-The small build has eight tile buffers over four RAM buffers, and the same
-rules apply. The tile's end closes
-the claim. It is the ``tile_last`` flag of lane 0, which the rasterizer sets on
-the tile's last quad beat when the end token is already queued behind that
+block counts of a buffer only ever belong to one tile. The tile's end closes
+the claim. It is the ``tile_last`` flag of lane 0, which the rasterizer sets
+on the tile's last quad beat when the end token is already queued behind that
 beat, and on the end token otherwise. A tile without quads therefore still
 sends its end token, and an end costs a beat of its own only when the token
 reaches the rasterizer's output queue after the tile's last quads.
+
+Tile buffers ``b`` and ``b + TILE_RAMS`` share a RAM buffer and are released
+in turn. The scoreboard is kept per RAM buffer, so a quad of a tile that
+claimed ahead of its RAM buffer links behind the owner's quads at the same
+pixels. Those retire before the new quad may be picked (below), so the link
+delays nothing, and the scoreboard keeps the size of the RAM buffers. A
+register per RAM buffer names its owner, the oldest of its tile buffers not
+yet released, and moves on at each release. When the claimed buffer is not the
+owner, the claim also waits until the owner is done with depth and stencil:
+its late counts are zero in every block and its tile has neither ``op.spill``
+nor ``op.store_ds``. A tile with ``op.reload`` waits until its buffer is the
+owner. The late counts and the owner's operation are registered, so a late
+count that has just reached zero lets the claim through one clock later. A
+buffer released in the claim clock still shows its old tile's turn, so it
+counts as owner for its new tile only from the next clock. The small build has
+eight tile buffers over four RAM buffers, and the same rules apply.
 
 Each lane has a free bitmap of ``TAGS/L`` tags, and the lowest free tag is
 kept ready in a next-tag register. A pair takes one tag of each lane, so bit 0
@@ -138,16 +138,16 @@ Each lane has one rotating picker per quad bank. The first choice of bank
 alternates between the lanes every clock, and the second lane picks from the
 other banks, so the two picks of one clock never share a quad bank. A quad is
 offered to the pickers only while its tile buffer owns its RAM buffer. The
-owner flag is kept per tag in a register, one clock behind the owner
-register, so it can only be late in setting. A buffer loses its RAM buffer
-only at its own release, when none of its quads is left, and a tag
-registered for another buffer returns from the shader two clocks after
-registration at the earliest. Within a
-bank, quads of a tile whose end has registered go ahead of the others.
-The next tile on that RAM buffer waits for the last of them, and a rotating
-picker under load can otherwise leave one quad waiting for tens of clocks. A lone
-pick of lane 1 leaves on position 0. The quad and payload RAMs are read in the
-pick clock, and their outputs hold the beat while ``i_ready_ready`` is low.
+owner flag is kept per tag in a register, one clock behind the owner register,
+so it can only be late in setting. A buffer loses its RAM buffer only at its
+own release, when none of its quads is left, and a tag registered for another
+buffer returns from the shader two clocks after registration at the earliest.
+Within a bank, quads of a tile whose end has registered go ahead of the
+others. The next tile on that RAM buffer waits for the last of them, and a
+rotating picker under load can otherwise leave one quad waiting for tens of
+clocks. A lone pick of lane 1 leaves on position 0. The quad and payload RAMs
+are read in the pick clock, and their outputs hold the beat while
+``i_ready_ready`` is low.
 
 A retirement lowers its block count in the clock it arrives, because the
 color write is then complete and the resolve can start on the block one clock
@@ -214,9 +214,9 @@ The RTL follows the rules below.
 10. A quad is picked only while its tile buffer owns its RAM buffer.
 
 Rules 1 to 9 were fixed by the protocol models. The RAM buffer turn of rules
-2 and 10 is not in the models. It is checked by assertions in
-``hy_quad_order_reserve`` and ``hy_quad_order_core`` and by the unit and
-top-level testbenches.
+2 and 10 is checked by the message model, not by the pipeline model, and by
+assertions in ``hy_quad_order_reserve`` and ``hy_quad_order_core`` and the
+unit and top-level testbenches.
 
 Protocol models
 ===============
