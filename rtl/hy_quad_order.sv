@@ -55,23 +55,24 @@ module hy_quad_order
 
   localparam int RELEASES = 2 * LANES;
   localparam int BANKS = 4;
-  localparam int BANK_AW = BUF_W + QUAD_IDX_W - 2;
+  localparam int BANK_AW = RAM_BUF_W + QUAD_IDX_W - 2;
   localparam int WORD_W = 4 * TAG_BITS;
 
   // ==========================================================================
   // Reservation
   // ==========================================================================
 
-  logic            [RELEASES-1:0]                  release_valid;
-  logic            [RELEASES-1:0][   TAG_BITS-1:0] release_tag;
-  logic            [   LANES-1:0]                  up_valid;
-  logic            [   LANES-1:0][      BUF_W-1:0] up_buf;
-  logic            [   LANES-1:0][BLOCK_IDX_W-1:0] up_block;
-  logic            [   LANES-1:0]                  up_late;
+  logic            [ RELEASES-1:0]                  release_valid;
+  logic            [ RELEASES-1:0][   TAG_BITS-1:0] release_tag;
+  logic            [    LANES-1:0]                  up_valid;
+  logic            [    LANES-1:0][      BUF_W-1:0] up_buf;
+  logic            [    LANES-1:0][BLOCK_IDX_W-1:0] up_block;
+  logic            [    LANES-1:0]                  up_late;
+  logic            [TILE_BUFS-1:0]                  ram_owned;
 
   // The reservation reads five fields of each render state, so only those
   // cross into it
-  hy_late_fields_t [  STATES-1:0]                  state_late;
+  hy_late_fields_t [   STATES-1:0]                  state_late;
 
   for (genvar s = 0; s < STATES; s++) begin : g_state_late
     assign state_late[s] = late_fields(i_state_table[s]);
@@ -95,6 +96,7 @@ module hy_quad_order
       .i_buf_free_valid  (i_buf_free_valid),
       .i_buf_free_id     (i_buf_free_id),
       .i_late_busy       (o_late_busy),
+      .o_ram_owned       (ram_owned),
       .i_release_valid   (release_valid),
       .i_release_tag     (release_tag),
       .o_count_valid     (up_valid),
@@ -120,12 +122,12 @@ module hy_quad_order
   logic [   BANKS-1:0][     WORD_W-1:0] board_wr_data;
 
   logic [   LANES-1:0]                  valid_set;
-  logic [   LANES-1:0][      BUF_W-1:0] valid_buf;
+  logic [   LANES-1:0][  RAM_BUF_W-1:0] valid_ram;
   logic [   LANES-1:0][ QUAD_IDX_W-1:0] valid_quad;
   logic [   LANES-1:0][            3:0] valid_pixels;
   logic [   LANES-1:0][            3:0] valid_read;
   logic [   LANES-1:0]                  valid_clear;
-  logic [   LANES-1:0][      BUF_W-1:0] valid_clear_buf;
+  logic [   LANES-1:0][  RAM_BUF_W-1:0] valid_clear_ram;
   logic [   LANES-1:0][ QUAD_IDX_W-1:0] valid_clear_quad;
   logic [   LANES-1:0][            3:0] valid_clear_pixels;
 
@@ -152,6 +154,7 @@ module hy_quad_order
       .i_retire_tag        (i_retire_tag),
       .i_tile_start_valid  (o_tile_start_valid),
       .i_tile_start_buf    (o_tile_start.buf_id),
+      .i_ram_owned         (ram_owned),
       .o_tile_end_valid    (o_tile_end_valid),
       .o_tile_end          (o_tile_end),
       .o_release_valid     (release_valid),
@@ -167,12 +170,12 @@ module hy_quad_order
       .o_board_wr_addr     (board_wr_addr),
       .o_board_wr_data     (board_wr_data),
       .o_valid_set         (valid_set),
-      .o_valid_buf         (valid_buf),
+      .o_valid_ram         (valid_ram),
       .o_valid_quad        (valid_quad),
       .o_valid_pixels      (valid_pixels),
       .i_valid_read        (valid_read),
       .o_valid_clear       (valid_clear),
-      .o_valid_clear_buf   (valid_clear_buf),
+      .o_valid_clear_ram   (valid_clear_ram),
       .o_valid_clear_quad  (valid_clear_quad),
       .o_valid_clear_pixels(valid_clear_pixels)
   );
@@ -202,12 +205,12 @@ module hy_quad_order
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_set_valid   (valid_set),
-      .i_reg_buf     (valid_buf),
+      .i_reg_ram     (valid_ram),
       .i_reg_quad    (valid_quad),
       .i_set_pixels  (valid_pixels),
       .o_read_pixels (valid_read),
       .i_clear_valid (valid_clear),
-      .i_clear_buf   (valid_clear_buf),
+      .i_clear_ram   (valid_clear_ram),
       .i_clear_quad  (valid_clear_quad),
       .i_clear_pixels(valid_clear_pixels)
   );

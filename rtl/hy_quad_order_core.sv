@@ -9,7 +9,7 @@ module hy_quad_order_core
     localparam int TAG_BITS  = $clog2(TAG_COUNT),
     localparam int RELEASES  = 2 * LANES,
     localparam int BANKS     = 4,
-    localparam int BANK_AW   = BUF_W + QUAD_IDX_W - 2,
+    localparam int BANK_AW   = RAM_BUF_W + QUAD_IDX_W - 2,
     localparam int WORD_W    = 4 * TAG_BITS
 ) (
     input logic i_clk,
@@ -36,10 +36,11 @@ module hy_quad_order_core
     input  logic      [LANES-1:0][TAG_BITS-1:0] i_retire_tag,
 
     // Tile start and end
-    input  logic                      i_tile_start_valid,
-    input  logic          [BUF_W-1:0] i_tile_start_buf,
-    output logic                      o_tile_end_valid,
-    output hy_tile_info_t             o_tile_end,
+    input  logic                          i_tile_start_valid,
+    input  logic          [    BUF_W-1:0] i_tile_start_buf,
+    input  logic          [TILE_BUFS-1:0] i_ram_owned,
+    output logic                          o_tile_end_valid,
+    output hy_tile_info_t                 o_tile_end,
 
     // Tags released and count events, kills first
     output logic [RELEASES-1:0]                  o_release_valid,
@@ -59,12 +60,12 @@ module hy_quad_order_core
 
     // Scoreboard valid bits
     output logic [LANES-1:0]                 o_valid_set,
-    output logic [LANES-1:0][     BUF_W-1:0] o_valid_buf,
+    output logic [LANES-1:0][ RAM_BUF_W-1:0] o_valid_ram,
     output logic [LANES-1:0][QUAD_IDX_W-1:0] o_valid_quad,
     output logic [LANES-1:0][           3:0] o_valid_pixels,
     input  logic [LANES-1:0][           3:0] i_valid_read,
     output logic [LANES-1:0]                 o_valid_clear,
-    output logic [LANES-1:0][     BUF_W-1:0] o_valid_clear_buf,
+    output logic [LANES-1:0][ RAM_BUF_W-1:0] o_valid_clear_ram,
     output logic [LANES-1:0][QUAD_IDX_W-1:0] o_valid_clear_quad,
     output logic [LANES-1:0][           3:0] o_valid_clear_pixels
 );
@@ -108,12 +109,12 @@ module hy_quad_order_core
       .o_board_wr_addr     (o_board_wr_addr),
       .o_board_wr_data     (o_board_wr_data),
       .o_valid_set         (o_valid_set),
-      .o_valid_buf         (o_valid_buf),
+      .o_valid_ram         (o_valid_ram),
       .o_valid_quad        (o_valid_quad),
       .o_valid_pixels      (o_valid_pixels),
       .i_valid_read        (i_valid_read),
       .o_valid_clear       (o_valid_clear),
-      .o_valid_clear_buf   (o_valid_clear_buf),
+      .o_valid_clear_ram   (o_valid_clear_ram),
       .o_valid_clear_quad  (o_valid_clear_quad),
       .o_valid_clear_pixels(o_valid_clear_pixels)
   );
@@ -218,6 +219,34 @@ module hy_quad_order_core
     end
   end
 
+  // A quad is picked only while its buffer owns its RAM buffer. The flag per
+  // tag is registered like the ended flag. It can only be late in setting,
+  // because a buffer loses its RAM buffer only at its release, with no quad
+  // left, and a tag registered for another buffer returns from the shader
+  // two clocks after registration at the earliest.
+  logic [TAG_COUNT-1:0] owned_tags;
+  logic [TAG_COUNT-1:0] ready_tags;
+
+  if (TILE_BUFS > TILE_RAMS) begin : g_owned
+    logic [TAG_COUNT-1:0] owned_tags_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        owned_tags_r <= '0;
+      end else begin
+        for (int t = 0; t < TAG_COUNT; t++) begin
+          owned_tags_r[t] <= i_ram_owned[tag_buf_r[t]];
+        end
+      end
+    end
+
+    assign owned_tags = owned_tags_r;
+  end else begin : g_owned_all
+    assign owned_tags = '1;
+  end
+
+  assign ready_tags = returned_r & ~waiting & owned_tags;
+
   hy_quad_order_pick #(
       .TAG_COUNT(TAG_COUNT)
   ) u_pick (
@@ -227,8 +256,8 @@ module hy_quad_order_core
       .i_register      (register),
       .i_rsp_valid     (rsp_ok),
       .i_rsp           (i_shd_rsp),
-      .i_ready_tags    (returned_r & ~waiting),
-      .i_first_tags    (returned_r & ~waiting & ended_tags_r),
+      .i_ready_tags    (ready_tags),
+      .i_first_tags    (ready_tags & ended_tags_r),
       .o_pick_valid    (pick_valid),
       .o_pick_tag      (pick_tag),
       .o_pick_tags     (pick_tags),
@@ -268,7 +297,7 @@ module hy_quad_order_core
   logic [3:0] pick_wait_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || (pick_valid != '0) || !i_ready_ready || ((returned_r & ~waiting) == '0)) begin
+    if (!i_rst_n || (pick_valid != '0) || !i_ready_ready || (ready_tags == '0)) begin
       pick_wait_r <= '0;
     end else if (pick_wait_r != '1) begin
       pick_wait_r <= pick_wait_r + 1'b1;
@@ -286,6 +315,11 @@ module hy_quad_order_core
         pick_valid[l] |-> returned_r[pick_tag[l]] && !waiting[pick_tag[l]];
     endproperty
     assert property (p_formal_pick_ready);
+
+    property p_pick_owns_ram;
+      @(posedge i_clk) disable iff (!i_rst_n) pick_valid[l] |-> i_ram_owned[tag_buf_r[pick_tag[l]]];
+    endproperty
+    assert property (p_pick_owns_ram);
   end
 `endif
 
