@@ -252,7 +252,11 @@ band is whole, the first run of full beat columns of the lowest band goes,
 so that little of a tile is left to drain when its last block resolves. A
 drained run's slots are emptied after its last row. The next tile's resolve
 therefore starts while the writer still drains the previous tile, and waits
-only for the slots it needs.
+only for the slots it needs. The writer still takes 128 beats for a tile of
+the large build, so in a final pass tiles are released at most one per 128
+clocks. Tiles with fewer than about 208 quads each, an overdraw under about
+0.8, therefore leave gaps over 24 clocks whatever the number of tile
+buffers.
 
 The resolve shares the quad banks with the blend pipeline, which wins a bank
 when both want it. Each of the four quads of a square is granted on its own,

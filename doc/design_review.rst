@@ -257,3 +257,50 @@ in the review list of the top-level testbench.
      - review_dr25: the throughput workload with a write
        response latency of 200 clocks, reported beside the main figure, and
        a partial pass that ends while the write channel is stalled
+
+Review of the tile buffer turn
+==============================
+
+Tile buffers were split from the RAM buffers that hold their samples, so
+that a tile no longer waits for the release of the tile two before it
+(``tile_gap_scatter`` and ``throughput_scatter`` in ``make measure``). The
+change, the arbiter's held-back reserves and the part tests of the binning
+window were reviewed together by one reviewer who had only the requirements
+and the changed documents. The reviewer showed no fault in the arbiter rule
+or the binning rule. The findings on the tile buffer turn are listed in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-26
+     - Tiles 10, 12 and 14 share one RAM buffer. Tile 12 has late-tested
+       quads waiting for the RAM buffer, and tile 14 claims in the clock in
+       which tile 10 releases. If the claim reads the late state of the RAM
+       buffer's owner register, which still names tile 10 in that clock,
+       tile 14 writes depth that tile 12's late tests then read.
+     - High
+     - The claim checks the late counts, store and spill of the tile buffer
+       that shares its RAM buffer (``b - TILE_RAMS``), not the owner
+       register, and a buffer released in the claim clock does not count as
+       owner. An assertion checks the partner's live late counts at every
+       claim ahead of the owner.
+     - review_dr26 (seeds 1 to 6, image and depth-stencil compared with the
+       model), ``make test-quad-order`` claim fault build
+   * - DR-27
+     - Light tiles stay bound by the writeback. The writeback buffer holds
+       one resolved tile of the large build, which takes 128 write beats, so
+       a run of tiles with fewer than about 208 quads each still shows gaps
+       over 24 clocks, and 256 tags cover about 128 clocks of issue while a
+       tile waits for its RAM buffer.
+     - Low
+     - None in the design. The requirements set the gap at overdraw 1.5,
+       where a 32x32 tile has about 384 quads. The bound is stated in the
+       architecture document.
+     - tile_gap_scatter (tile overdraw 1.0 to 2.8), throughput_scatter

@@ -320,26 +320,35 @@ bool phase_step_legal(uint32_t from, uint32_t to) {
 }
 
 // Reads STATUS back to back, and FRAMES_DONE every fourth read, until the
-// given number of frames is done
+// given number of frames is done. The STATUS samples before the FRAMES_DONE
+// read that shows the last frame done may still show it busy, so one more
+// STATUS sample is taken after that read.
 bool poll_status(Harness& harness, std::vector<StatusSample>& samples, uint32_t frames, uint64_t limit) {
-  uint32_t done = 0;
-  int      turn = 0;
-  bool     busy = false;
+  uint32_t done  = 0;
+  int      turn  = 0;
+  bool     busy  = false;
+  bool     final = false;
+  auto     read_status = [&]() {
+    harness.apb.read(reg::STATUS, [&](uint32_t value, bool) {
+      samples.push_back({harness.now(), done, value & 1, (value >> 1) & 7, (value >> 4) & 7, (value >> 7) & 1});
+      busy = false;
+    });
+  };
   return harness.run(
       [&]() {
-        if (done >= frames) return true;
+        if (final && !busy) return true;
         if (busy || !harness.apb.idle()) return false;
         busy = true;
-        if (turn++ % 4 == 3) {
+        if (done >= frames) {
+          final = true;
+          read_status();
+        } else if (turn++ % 4 == 3) {
           harness.apb.read(reg::FRAMES_DONE, [&](uint32_t value, bool) {
             done = value;
             busy = false;
           });
         } else {
-          harness.apb.read(reg::STATUS, [&](uint32_t value, bool) {
-            samples.push_back({harness.now(), done, value & 1, (value >> 1) & 7, (value >> 4) & 7, (value >> 7) & 1});
-            busy = false;
-          });
+          read_status();
         }
         return false;
       },
