@@ -27,7 +27,7 @@ Tile size (T)                   32x32 px     16x16 px
 Samples per pixel               4            4
 Shader lanes (L)                2            1
 Quads in flight (tags)          256          128
-Tile buffers                    2            4
+Tile buffers of sample memory   2            4
 AXI4 data width                 256 bits     128 bits
 Maximum render target           8192x8192    4096x4096
 Tiles per group                 4x4          4x4

@@ -28,8 +28,10 @@ Target                  Contents
 ``test-ref``            Model self-test, including a brute-force check of the
                         binning rule against every sample of every candidate tile
 ``test-ram``            RAM wrappers against plain arrays under random traffic
-``test-binner``         Binner against the model's tile lists, with and without
-                        backpressure, and its rate by triangle shape
+``test-binner``         Binner against lists computed from the binning rule with
+                        the model's edge and sample functions, with and
+                        without backpressure, every covered tile listed, and
+                        its rate by triangle shape
 ``test-list-manager``   List manager against the model's lists, small caches,
                         header refills beside outstanding writes, write errors,
                         and slang elaboration of a range of cache sizes
@@ -51,8 +53,8 @@ Target                  Contents
 ======================  ==========================================================
 
 Runs listed in ``dv/tests/cases/known_large.list`` and ``known_small.list``
-are run and reported by ``make test-top`` without failing it. Both lists are
-empty. ``make test-quad-order-reduced`` runs the ordering testbench at the
+are run and reported by ``make test-top`` without failing it. Each entry is
+also a known issue of the README. ``make test-quad-order-reduced`` runs the ordering testbench at the
 tag count of the quad ordering core's layout blocks, without the rate check,
 and is not part of CI.
 
@@ -166,8 +168,11 @@ proof has no simulation form.
 ==============================  ===============================================
 Module                          Simulation forms
 ==============================  ===============================================
-``hy_axi_arbiter.sv``           Pools, quotas, RREADY, read beats only to a
-                                client with reads open
+``hy_axi_arbiter.sv``           Free credits, reserves held back for
+                                requesting clients, a client below its reserve
+                                granted within three clocks of a free credit,
+                                RREADY, read beats only to a client with reads
+                                open
 ``hy_quad_order.sv``            A tag goes out only when free, a retirement
                                 only of a live quad
 ``hy_quad_order_core.sv``       A pick only of a returned quad with no wait
@@ -506,7 +511,9 @@ and the decoded lists of a frame that fits in one pass.
      - One dimension at the maximum only, a known issue.
    * - Quads per clock, tile gap and empty entries against their targets
      - (requirements)
-     - ``throughput``, ``tile_gap``, ``empty_entries`` of ``measure.list``
+     - ``throughput``, ``throughput_scatter``, ``tile_gap``,
+       ``tile_gap_scatter``, ``empty_entries``, ``empty_entries_boxes`` of
+       ``measure.list``
      - A missed target fails ``make measure``.
 
 Some requirements are not checked by a top-level case. The binner's rate of
