@@ -219,7 +219,10 @@ on its own in the same way (killed in 176 s). ``.ci/run`` on a clean clone
 of the final code then ran every row and gave the same result for each.
 Later, the binner area change removed the lines of M03 and M13. M36 and M37
 were drawn in their place, and they, M17 and M32 were run on their own by
-``python3 dv/mutants/run.py <rows>`` with the results given below. A case
+``python3 dv/mutants/run.py <rows>`` with the results given below. The
+arbiter's change to held-back reserves then removed the line of M02, and
+M38, drawn in its place, was run on its own by ``python3 dv/mutants/run.py
+M38 --record`` (killed in 153 s). A case
 that let a drawn row survive is named with the row. Rows that have left the
 table and the rows drawn in their place are listed in the following table.
 
@@ -240,6 +243,8 @@ M03    left, the binner area change removed its line                ``hylia-tbr-
 M13    left, the binner area change removed its line                ``hylia-tbr-mutants-1``
 M36    drawn in place of M03 (datapath class)                       ``hylia-tbr-mutants-6``
 M37    drawn in place of M13 (datapath class)                       ``hylia-tbr-mutants-6``
+M02    left, the arbiter's held-back reserves removed its line      ``hylia-tbr-mutants-1``
+M38    drawn in place of M02 (control class)                        ``hylia-tbr-mutants-7``
 =====  ===========================================================  =====================
 
 The result of every row is given in the following table. A case name is the
@@ -249,7 +254,6 @@ build, the top-level test and its seed.
 Row  Unit               Class     Case                                 Result      Caught by
 ===  =================  ========  ===================================  ==========  ====================
 M01  control            datapath  ``large directed_apb_unaligned 1``   killed      APB response check
-M02  axi arbiter        control   ``eqy``                              equivalent  eqy
 M04  list manager       control   ``make test-list-manager``           killed      unit testbench check
 M05  tile scheduler     datapath  -                                    waived
 M06  setup              datapath  ``large random 7``                   killed      image or list check
@@ -278,9 +282,10 @@ M34  raster             datapath  ``large single 1``                   killed   
 M35  setup              datapath  ``large single 1``                   killed      image or list check
 M36  depth stencil      datapath  ``large overdraw 1``                 killed      watchdog
 M37  resolve writeback  datapath  ``large empty 1``                    killed      assertion
+M38  blend              control   ``large single 1``                   killed      assertion
 ===  =================  ========  ===================================  ==========  ====================
 
-Of the 30 rows, 26 are killed, 3 are proved equivalent and 1 is waived.
+Of the 30 rows, 27 are killed, 2 are proved equivalent and 1 is waived.
 
 M36 lets the early depth test report a lane as busy from its last tested
 quad after that quad has moved on. It survived ``large single 1`` and
@@ -291,7 +296,10 @@ the write strobes of a color fill, so the words inside the render target
 are not written. It survived ``large single 1``, and ``large empty 1`` stops on the writeback assertion at line 311 of
 ``hy_resolve_writeback_wr.sv`` (41 s). M32 was killed again by its case
 (163 s), and M17 was proved again in both builds (20 s), with the walker
-as it now is.
+as it now is. M38 resets the side-read pending flag of the blend
+memory to one, so read data can come back for a side read that was never
+made, and ``large single 1`` stops on the walk's assertion that read data is
+expected (line 647 of ``hy_resolve_writeback_walk.sv``).
 
 M10 inverts the reset test of the blender's side-read fairness counter, so
 the counter stays at zero and never forces a waiting resolve read past the

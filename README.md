@@ -38,14 +38,15 @@ middle of a frame, the block renders what it has, spills, and resumes.
 | Samples per pixel        | 4 (rotated grid)     | 4 (rotated grid)     |
 | Quads per clock          | 2                    | 1                    |
 | Quads in flight          | 256                  | 128                  |
-| Tile buffers             | 2                    | 4                    |
+| Tile buffers             | 4 over 2 RAM buffers | 8 over 4 RAM buffers |
 | AXI4 data width          | 256 bits             | 128 bits             |
 | Maximum render target    | 8192x8192            | 4096x4096            |
 
 - Binning with an exact tile test against each tile's sample rectangle, a
   sample test over a 4x4-pixel window for triangles that meet at most two
-  tile columns and rows, group-level lists for large triangles, and a 2x2
-  tile window per clock.
+  tile columns and rows, corner tests of the parts of such a triangle's box
+  outside the window, group-level lists for large triangles, and a 2x2 tile
+  window per clock.
 - List manager with a bump allocator, 64-byte chunks, four banks by tile
   parity, a set-associative tile-state cache with per-word write combining,
   and in-order heap reservation.
@@ -58,11 +59,15 @@ middle of a frame, the block renders what it has, spills, and resumes.
   operations, per-block coarse bounds.
 - Quad ordering with per-lane tag free lists, a per-pixel scoreboard,
   successor links, a lane-banked payload table and rotating ready pickers
-  that serve ended tiles first.
+  that serve ended tiles first. Two tile buffers take turns in each RAM
+  buffer, so a tile is shaded while the tile before it in that RAM buffer
+  still resolves.
 - OpenGL ES 3.0 blending on RGBA8 and RGB10A2, box resolve into a writeback
   buffer of one tile (large build) or two (small build), fast clears.
 - APB4 registers, a four-deep frame queue that captures the render states at
-  push, and an AXI4 arbiter with per-client IDs and quotas.
+  push, and an AXI4 arbiter with per-client IDs and reserves that are held
+  back only while their client requests, so one client can use all 64 reads
+  or 32 writes.
 
 The specification is [doc/interface.rst](doc/interface.rst). The units are
 described in [doc/architecture.rst](doc/architecture.rst), the ordering
@@ -257,7 +262,8 @@ document.
 
 | Property group                                                      | Unit              | Engine                  | Depth                   | Result                   |
 |---------------------------------------------------------------------|-------------------|-------------------------|-------------------------|--------------------------|
-| 64 reads and 32 writes on the bus, per-client quotas, shared pools  | `hy_axi_arbiter`  | smtbmc yices            | unbounded (k-induction) | pass                     |
+| 64 reads and 32 writes on the bus, reserves held back for requesting clients, a client below its reserve granted within 3 clocks of a free credit | `hy_axi_arbiter`  | smtbmc yices            | unbounded (k-induction) | pass                     |
+| One client reaches 32 writes (writeback, list manager) or 64 reads (scheduler), cover | `hy_axi_arbiter`  | smtbmc yices            | 66                      | reached at steps 34 and 66 |
 | RREADY held high, each read beat to the client that issued the read | `hy_axi_arbiter`  | smtbmc yices            | unbounded (k-induction) | pass                     |
 | A tag owned by one quad, one request and one pick per quad          | `hy_quad_order`   | smtbmc yices            | 12                      | pass                     |
 | A pick only when the quad is first at each of its pixels            | `hy_quad_order`   | smtbmc yices            | 12                      | pass                     |
@@ -274,8 +280,8 @@ listed in the following table.
 | Large | 96.5 %  | 96.5 %   | 90 %      | 359 of 359       |
 | Small | 96.7 %  | 97.1 %   | 90 %      | 358 of 358       |
 
-Of the 30 planted faults of `make mutants`, 26 are killed by their cases, 3
-are proved equivalent (2 by eqy and 1 by a miter proved with SymbiYosys) and
+Of the 30 planted faults of `make mutants`, 27 are killed by their cases, 2
+are proved equivalent (1 by eqy and 1 by a miter proved with SymbiYosys) and
 1 is waived with a reason (doc/mutants.rst).
 
 ### Layout
