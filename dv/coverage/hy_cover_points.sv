@@ -149,7 +149,12 @@ module hy_cover_quad_order
     input logic [3:0][TAGS-1:0][TAG_W-1:0] i_succ_tag,
     input logic [TAGS-1:0]                 i_returned,
     input logic [LANES-1:0]                i_rsp_ok,
-    input hy_shd_rsp_t [LANES-1:0]         i_rsp
+    input hy_shd_rsp_t [LANES-1:0]         i_rsp,
+    input logic                            i_claim,
+    input logic [TILE_BUFS-1:0]            i_claim_owned,
+    input logic [BUF_W-1:0]                i_claim_buf,
+    input logic [TAGS-1:0]                 i_waiting,
+    input logic [TAGS-1:0]                 i_owned_tags
 );
 
   logic [LANES-1:0] pool_empty;
@@ -191,6 +196,14 @@ module hy_cover_quad_order
   cover_chain_three_at_pixel: cover property (@(posedge i_clk) chain_three);
   cover_depth_writer_behind_early: cover property (@(posedge i_clk) writer_behind_early);
   cover_later_return_earlier_discard: cover property (@(posedge i_clk) return_before_discard);
+
+  // RAM buffer turns, where two tile buffers share one
+  if (TILE_BUFS > TILE_RAMS) begin : g_turns
+    cover_claim_ahead_of_owner: cover property (@(posedge i_clk)
+        i_claim && !i_claim_owned[i_claim_buf]);
+    cover_return_held_for_ram: cover property (@(posedge i_clk)
+        (i_returned & ~i_waiting & ~i_owned_tags) != '0);
+  end
 
 endmodule
 
@@ -394,7 +407,12 @@ bind hy_quad_order hy_cover_quad_order u_cover_quad_order (
     .i_succ_tag   (u_core.u_link.succ_tag_r),
     .i_returned   (u_core.returned_r),
     .i_rsp_ok     (u_core.rsp_ok),
-    .i_rsp        (i_shd_rsp)
+    .i_rsp        (i_shd_rsp),
+    .i_claim      (u_reserve.claim),
+    .i_claim_owned(u_reserve.claim_owned),
+    .i_claim_buf  (u_reserve.beat_buf),
+    .i_waiting    (u_core.waiting),
+    .i_owned_tags (u_core.owned_tags)
 );
 
 bind hy_depth_stencil_early hy_cover_depth_stencil u_cover_depth_stencil (
