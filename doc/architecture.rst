@@ -125,6 +125,12 @@ only sub-blocks that may hold coverage. Quads leave through a short queue, one
 per lane per clock, two from the same triangle in different quad banks in the
 large build.
 
+Every item holds a triangle slot of the rasterizer from the walk until its
+last quad is issued, about 15 clocks. The small build has 16 slots and the
+large build 8. In the small build's 16x16 tiles many items have only one or
+two quads, and with 8 slots the walk then stalls on slots while the issue
+runs dry, mostly across the end of a tile.
+
 Quad ordering
 =============
 

@@ -96,7 +96,10 @@ package hy_setup_pkg;
   // Rasterizer internals
   // ==========================================================================
 
-  localparam int TRI_SLOTS = 8;
+  // A slot is held for about 15 clocks from the walk to the last quad's issue.
+  // The small build's items often have one or two quads, so it needs 16 to
+  // keep issuing one quad per clock.
+  localparam int TRI_SLOTS = SMALL_BUILD ? 16 : 8;
   localparam int SLOT_W = $clog2(TRI_SLOTS);
   localparam int BLOCK_QUADS = (BLOCK_PX / 2) * (BLOCK_PX / 2);
   localparam int PIECE_QUADS = 2 * LANES;
