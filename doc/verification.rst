@@ -189,7 +189,8 @@ Coverage
 
 ``make coverage`` builds the top-level testbench a second time per build with
 line, branch and user coverage (``build/cov_large``, ``build/cov_small``),
-runs ``review.list`` and ``top.list`` on it, and computes the figures with
+runs ``review.list`` and ``top.list`` on it, less the runs of the known
+lists, and computes the figures with
 ``verilator_coverage`` from the merged counts. The target fails below 90% of
 lines or of branches in either build, on a run that fails or writes no
 counts, and on a cover point that is never hit and is not listed in

@@ -29,10 +29,10 @@ $(foreach b,$(BUILDS),$(eval $(call COV_BUILD,$(b))))
 # Runs
 # ----------------------------------------------------------------------------
 
-# Every run of the two lists, known issues included, writes its own counts,
-# and a run that fails or writes no file fails the target
-$(foreach b,$(BUILDS),$(eval TB_cov_$(b) := $(call tb_cases,$(TB_CASES)/review.list) \
-  $(call tb_cases,$(TB_CASES)/top.list)))
+# Every run of the two lists writes its own counts, and a run that fails or
+# writes no file fails the target. Known issues are left out, because their
+# runs fail by definition.
+$(foreach b,$(BUILDS),$(eval TB_cov_$(b) := $(TB_review_$(b)) $(TB_top_$(b))))
 cov_file = $(BUILD)/cov_$(1)/logs/$$case.dat
 
 $(BUILD)/cov_large/logs/%.result: $(BUILD)/cov_large/Vhy_tbr_top FORCE

@@ -133,13 +133,14 @@ The workloads named in the table are the following:
   2 x area / 288 triangles, but the generator redraws a shape until its area
   falls in the range, which gives a mean area near 170 pixels. With the parts
   outside the target cut off, the overdraw is 1.10 (large) and 1.05 (small).
-- Scattered: triangles with areas uniform over 64 to 512 pixels, placed
-  uniformly inside the target, with no depth or stencil test and every color
-  channel written. Each rate run draws three frames of 256x192 (128x96 in
+- Scattered: triangles with areas uniform over 64 to 512 pixels, of any
+  shape whose bounding square fits the target (three vertices uniform in a
+  square sized to the area), placed uniformly inside the target, with no
+  depth or stencil test and every color channel written. Each rate run draws three frames of 256x192 (128x96 in
   the small build) to overdraw 1.5. The gap runs cover a 256x192 target in
   both builds (48 tiles in the large build, 192 in the small) once with a
   mesh of 16x16-pixel cells and add scattered triangles up to overdraw 1.5,
-  so a tile's overdraw lies between 1.0 and at most 2.8 (large) or 4.1
+  so a tile's overdraw lies between 1.0 and at most 3.3 (large) or 4.1
   (small). The measured overdraw of the frames is 1.50 to 1.53.
 - Two layers: a full layer of 8x8-pixel cells and a nearer checkerboard
   layer on 256x256 (128x128 in the small build), which gives overdraw 1.5 in
@@ -152,61 +153,51 @@ The workloads named in the table are the following:
   depth test, on 128x128 in the small build and 256x256 in the large build
   (64 tiles in both).
 
-| Figure                                                         | Large   | Small   | Target      | Met       | Make target                     |
-|----------------------------------------------------------------|---------|---------|-------------|-----------|---------------------------------|
-| Quads per clock into the shader interface, random centers      | 1.857   | 0.953   | 1.8 / 0.9   | yes / yes | `make measure`                  |
-| Same with random depth order                                   | 1.641   | 0.793   | reported    | -         | `make measure`                  |
-| Same with shaders that discard                                 | 1.852   | 0.953   | reported    | -         | `make measure`                  |
-| Same with write responses after 200 clocks                     | 1.374   | 0.739   | reported    | -         | `make measure`                  |
-| Tile buffer hold after the tile's end, mean/max                | 151/172 | 139/163 | reported    | -         | `make measure`                  |
-| Tags from request to retirement, mean/peak                     | 181/209 | 95/108  | reported    | -         | `make measure`                  |
-| Quads per clock, scattered, lowest of 12 frames (seeds 1 to 4) | 1.786   | 0.870   | 1.8 / 0.9   | no / no   | `make measure`, `make test-top` |
-| Largest gap between tiles, two layers, seeds 1 to 4            | 2       | 1       | 24          | yes / yes | `make measure`                  |
-| Largest gap between tiles, mesh and scattered, seeds 1 to 4    | 36      | 25      | 24          | no / no   | `make measure`, `make test-top` |
-| Entries whose triangle covers no sample, small random          | 1.96 %  | 3.08 %  | under 5 %   | yes / yes | `make measure`                  |
-| Same on boxes, highest of seeds 1 to 4                         | 4.12 %  | 5.36 %  | under 5 %   | yes / no  | `make measure`, `make test-top` |
-| Binner, triangles touching 1 tile                              | 1.000   | 1.000   | 1 per clock | yes / yes | `make test-binner`              |
-| Binner, 2 side-by-side tiles                                   | 1.000   | 1.000   | 1 per clock | yes / yes | `make test-binner`              |
-| Binner, 2 diagonal tiles                                       | 1.000   | 1.000   | 1 per clock | yes / yes | `make test-binner`              |
-| Binner, 3 or 4 tiles                                           | 0.501   | 0.501   | reported    | -         | `make test-binner`              |
-| Top-level binning rate (triangles per clock)                   | 0.599   | 0.410   | reported    | -         | `make measure`                  |
-| List manager entries per clock (cache hits)                    | 2.000   | 2.000   | 2           | yes / yes | `make test-list-manager`        |
+| Figure                                                         | Large   | Small   | Target      | Met       | Make target              |
+|----------------------------------------------------------------|---------|---------|-------------|-----------|--------------------------|
+| Quads per clock into the shader interface, random centers      | 1.954   | 0.988   | 1.8 / 0.9   | yes / yes | `make measure`           |
+| Same with random depth order                                   | 1.665   | 0.809   | reported    | -         | `make measure`           |
+| Same with shaders that discard                                 | 1.880   | 0.967   | reported    | -         | `make measure`           |
+| Same with write responses after 200 clocks                     | 1.799   | 0.965   | reported    | -         | `make measure`           |
+| Tile buffer hold after the tile's end, mean/max                | 152/175 | 150/203 | reported    | -         | `make measure`           |
+| Tags from request to retirement, mean/peak                     | 193/206 | 100/107 | reported    | -         | `make measure`           |
+| Quads per clock, scattered, lowest of 12 frames (seeds 1 to 4) | 1.802   | 0.904   | 1.8 / 0.9   | yes / yes | `make measure`           |
+| Largest gap between tiles, two layers, seeds 1 to 4            | 2       | 1       | 24          | yes / yes | `make measure`           |
+| Largest gap between tiles, mesh and scattered, seeds 1 to 4    | 14      | 20      | 24          | yes / yes | `make measure`           |
+| Entries whose triangle covers no sample, small random          | 0.98 %  | 1.36 %  | under 5 %   | yes / yes | `make measure`           |
+| Same on boxes, highest of seeds 1 to 4                         | 2.35 %  | 2.91 %  | under 5 %   | yes / yes | `make measure`           |
+| Binner, triangles touching 1 tile                              | 1.000   | 1.000   | 1 per clock | yes / yes | `make test-binner`       |
+| Binner, 2 side-by-side tiles                                   | 1.000   | 1.000   | 1 per clock | yes / yes | `make test-binner`       |
+| Binner, 2 diagonal tiles                                       | 1.000   | 1.000   | 1 per clock | yes / yes | `make test-binner`       |
+| Binner, 3 or 4 tiles                                           | 0.501   | 0.501   | reported    | -         | `make test-binner`       |
+| Top-level binning rate (triangles per clock)                   | 0.714   | 0.410   | reported    | -         | `make measure`           |
+| List manager entries per clock (cache hits)                    | 2.000   | 2.000   | 2           | yes / yes | `make test-list-manager` |
 
 The twelve scattered frames (`throughput_scatter` in
-`dv/tests/cases/measure.list`) gave 1.786 to 1.870 quads per clock in the
-large build, below 1.8 only on the third frame of seed 2, and 0.870 to 0.913
-in the small build, below 0.9 on at least one frame of every seed.
-
-On two layers the largest tile gap of the large build is 2, 1, 2 and 2
-clocks on seeds 1 to 4, and that of the small build 1 on every seed
-(`tile_gap`). On the mesh with scattered triangles (`tile_gap_scatter`) it is
-22, 36, 23 and 19 clocks in the large build and 19, 20, 21 and 25 in the
-small build, so seed 2 of the large build and seed 4 of the small build miss
-the target.
+`dv/tests/cases/measure.list`) gave 1.802 to 1.891 quads per clock in the
+large build and 0.904 to 0.950 in the small build. On two layers the largest
+tile gap is 2, 2, 1 and 2 clocks in the large build and 1 in the small build
+on seeds 1 to 4 (`tile_gap`). On the mesh with scattered triangles
+(`tile_gap_scatter`) it is 4, 12, 14 and 3 clocks in the large build and 20,
+15, 15 and 13 in the small build.
 
 The empty-entry share of the testbench's decoded lists equals the model's in
-every run (77 of 3,925 and 140 of 4,550 entries on small random triangles).
-On boxes (`empty_entries_boxes`) it is 3.76, 3.97, 4.12 and 3.69 % in the
-large build and 5.28, 5.27, 5.36 and 5.22 % in the small build on seeds 1 to
+every run (38 of 3,886 and 61 of 4,471 entries on small random triangles).
+On boxes (`empty_entries_boxes`) it is 2.09, 2.31, 2.35 and 2.13 % in the
+large build and 2.80, 2.87, 2.91 and 2.89 % in the small build on seeds 1 to
 4. The top-level binning rate is bounded by the AXI write port (a 32-byte
 record and 4 bytes per entry), near 0.8 and 0.4 triangles per clock.
 
-The small build renders into four tile buffers. With three, the throughput
-case gave 0.899 quads per clock (6,743 clocks), because quads waited about
-440 clocks in all for a free buffer, which is held about 137 clocks after
-its tile's end by the shader latency of the tile's last quads. With four it
-gave 0.954 (6,354 clocks), and 0.954 to 0.985 on seeds 1 to 10 run by
-hand, before the timing changes of the synthesis round (below). Seed 1 gave
-0.951 (6,371 clocks) after those, and gives 0.953 (6,360 clocks) now that
-the tile scheduler registers its list returns. The fourth buffer's depth
-and stencil fill the unused quarter of the shared depth-stencil RAMs, and
-the four color buffers share RAMs of 64 words that replace the flops which
-held three.
-
-The binner area change (syn/README.rst) left every list entry the same, but
-it shortened the binner by two clocks, and the later events of each run
-moved with it. On seeds 2 to 5 the slow-write figures moved by -0.003 to
-+0.009 against the code before it.
+The large build keeps its samples in two RAM buffers and the small build in
+four, under four and eight tile buffers of control state. A tile buffer is
+held 152 clocks on average after its tile's end in the large build and
+150 in the small build (throughput case), by the shader responses of the
+tile's last quads and by the resolve. Meanwhile the next tile on the same
+RAM buffer claims a tile buffer of its own and is shaded, and its quads
+blend once the RAM buffer is theirs (architecture document, Tile buffers).
+The small build's rasterizer holds 16 triangle slots. With 8, a tile's
+trailing items that issue no quad waited for a slot behind its last quads,
+which left gaps of 27 to 35 clocks on the scattered mesh.
 
 Synthesis runs bottom-up: `make synth-large` and `make synth-small` map
 every unit of the build as its own run and the top with the units as black
@@ -236,8 +227,7 @@ apply the late port's ready last. In the list manager, the line state is
 split by bank, which let ABC map the append stage in 17 minutes where it had
 not finished in 50, and the number of a new list chunk is chosen last, which
 removed a 324 ps miss of the unit. No change adds a clock of latency. The
-`make measure` figures above come from the CI run after the layout split
-below (commit cf0664e).
+`make measure` figures above come from the CI run at commit 1934f76.
 
 For layout, the units were then split into 71 blocks of at most about
 40,000 cells (Layout, below). The split moved logic between modules and
@@ -293,38 +283,40 @@ compared like with like at both corners. Every named block is given in the
 following table, with its cells before layout (`make synth-unit` at its
 parameters) and, for the blocks laid out so far, the row that `make pnr`
 printed for the routed die. The blocks marked "not run" have not been laid
-out for lack of machine time. Section 5 of [syn/README.rst](syn/README.rst)
-describes the flow, the runs and their commits.
+out for lack of machine time, and those marked "earlier RTL" have a row for
+the RTL of an earlier commit only (Known issues, item 4). Section 5 of
+[syn/README.rst](syn/README.rst) describes the flow, the runs and their
+commits.
 
 | Block | Stands for | Parameters | Cells before layout | Cells | Macros | Cell / macro area (um2) | Util | WC setup / hold (ps) | BC setup / hold (ps) | Unrouted | DRC |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `hy_axi_arbiter` | whole unit | - | 4,717 | 7,341 | 0 | 837.7 / 0.0 | 18.8 % | +540.9 / +46.7 | +759.8 / +27.9 | 0 | 0 |
-| `hy_axi_arbiter_small` | whole unit | small build | 3,272 | 4,755 | 0 | 555.7 / 0.0 | 35.1 % | +567.3 / +49.1 | +764.2 / +28.0 | 0 | 0 |
-| `hy_tile_scheduler` | whole unit, 16 records in flight (32) | RECORDS=16 | 38,492 | 43,387 | 26 | 5703.1 / 4085.8 | 43.7 % | +302.5 / +45.5 | +849.9 / +18.7 | 0 | 0 |
+| `hy_axi_arbiter` | whole unit | - | 4,664 | 7,361 | 0 | 841.3 / 0.0 | 18.9 % | +469.3 / +35.1 | +724.2 / +23.4 | 0 | 0 |
+| `hy_axi_arbiter_small` | whole unit | small build | 3,252 | 4,742 | 0 | 553.2 / 0.0 | 34.9 % | +369.8 / +49.4 | +690.2 / +27.7 | 0 | 0 |
+| `hy_tile_scheduler` | whole unit, 16 records in flight (32) | RECORDS=16 | 38,492 | 43,387, earlier RTL | 26 | 5703.1 / 4085.8 | 43.7 % | +302.5 / +45.5 | +849.9 / +18.7 | 0 | 0 |
 | `hy_tile_scheduler_small` | whole unit, 16 records in flight (32) | RECORDS=16 (small build) | 36,259 | not run | 18 | - | - | - | - | - | - |
 | `hy_control` | whole unit, 8 render states (64) | RENDER_STATES=8 | 28,527 | not run | 2 | - | - | - | - | - | - |
 | `hy_control_small` | whole unit, 8 render states (64) | RENDER_STATES=8 (small build) | 30,549 | not run | 2 | - | - | - | - | - | - |
-| `hy_resolve_writeback_walk` | resolve walk, landing queues of 1 (8) | LAND=1 | 24,472 | 27,043 | 0 | 4036.9 / 0.0 | 47.8 % | +533.5 / +48.0 | +757.0 / +27.8 | 0 | 0 |
+| `hy_resolve_writeback_walk` | resolve walk, landing queues of 1 (8) | LAND=1 | 24,472 | 27,043, earlier RTL | 0 | 4036.9 / 0.0 | 47.8 % | +533.5 / +48.0 | +757.0 / +27.8 | 0 | 0 |
 | `hy_resolve_writeback_buf` | writeback buffer control, beat queue of 2 (8) | BEAT_FIFO=2 | 29,525 | not run | 0 | - | - | - | - | - | - |
 | `hy_resolve_writeback_bank` | one of the 8 (small 4) writeback banks, full size | WIDTH=128 DEPTH=32 | 22,752 | 22,816 | 0 | 3200.4 / 0.0 | 45.6 % | +747.3 / +69.9 | +1216.5 / +29.1 | 0 | 0 |
-| `hy_resolve_writeback_reload` | reload, full size | - | 8,334 | 9,216 | 6 | 1189.3 / 612.9 | 40.4 % | +957.5 / +58.6 | +1314.2 / +12.9 | 0 | 0 |
+| `hy_resolve_writeback_reload` | reload, full size | - | 8,334 | 9,216, earlier RTL | 6 | 1189.3 / 612.9 | 40.4 % | +957.5 / +58.6 | +1314.2 / +12.9 | 0 | 0 |
 | `hy_resolve_writeback_wr` | AXI write port, full size | - | 5,481 | 6,822 | 0 | 770.9 / 0.0 | 42.1 % | +207.4 / +53.8 | +612.8 / +31.9 | 0 | 0 |
 | `hy_resolve_writeback_fill` | clear fill, full size | - | 3,043 | 3,115 | 0 | 396.0 / 0.0 | 41.6 % | +967.3 / +54.9 | +1332.1 / +32.2 | 0 | 0 |
-| `hy_resolve_writeback_walk_small` | resolve walk, landing queues of 1 (8) | LAND=1 (small build) | 16,258 | 17,970 | 0 | 2657.8 / 0.0 | 47.4 % | +751.7 / +52.7 | +868.6 / +24.1 | 0 | 0 |
+| `hy_resolve_writeback_walk_small` | resolve walk, landing queues of 1 (8) | LAND=1 (small build) | 16,258 | 17,970, earlier RTL | 0 | 2657.8 / 0.0 | 47.4 % | +751.7 / +52.7 | +868.6 / +24.1 | 0 | 0 |
 | `hy_resolve_writeback_buf_small` | writeback buffer control, full size | small build | 33,641 | not run | 0 | - | - | - | - | - | - |
 | `hy_resolve_writeback_reload_small` | reload, full size | small build | 27,425 | not run | 0 | - | - | - | - | - | - |
 | `hy_resolve_writeback_wr_small` | AXI write port, full size | small build | 4,401 | 5,236 | 0 | 627.9 / 0.0 | 49.1 % | +346.3 / +47.9 | +672.6 / +30.8 | 0 | 0 |
 | `hy_resolve_writeback_fill_small` | clear fill, full size | small build | 3,228 | 3,240 | 0 | 408.2 / 0.0 | 40.5 % | +1049.7 / +59.1 | +1371.9 / +31.0 | 0 | 0 |
 | `hy_quad_order_core` | link stage, pickers and tag state, 32 tags (256) | TAG_COUNT=32 | 30,450 | not run | 36 | - | - | - | - | - | - |
-| `hy_quad_order_reserve` | tag reservation, full size | - | 7,435 | 10,101 | 0 | 1240.7 / 0.0 | 34.7 % | +333.7 / +63.2 | +672.8 / +24.9 | 0 | 0 |
+| `hy_quad_order_reserve` | tag reservation, full size | - | 7,435 | 10,101, earlier RTL | 0 | 1240.7 / 0.0 | 34.7 % | +333.7 / +63.2 | +672.8 / +24.9 | 0 | 0 |
 | `hy_quad_order_valid` | scoreboard valid bits, full size | - | 21,027 | not run | 0 | - | - | - | - | - | - |
 | `hy_quad_order_scoreboard` | one of 4 scoreboard tag RAMs, full size | WIDTH=32 DEPTH=128 | 22,094 | 21,842 | 0 | 3116.2 / 0.0 | 45.5 % | +536.4 / +80.0 | +1115.2 / +36.2 | 0 | 0 |
-| `hy_quad_order_count` | block and late counts, full size | - | 6,592 | 6,902 | 0 | 874.4 / 0.0 | 45.5 % | +709.2 / +94.0 | +1218.2 / +40.1 | 0 | 0 |
+| `hy_quad_order_count` | block and late counts, full size | - | 6,592 | 6,902, earlier RTL | 0 | 874.4 / 0.0 | 45.5 % | +709.2 / +94.0 | +1218.2 / +40.1 | 0 | 0 |
 | `hy_quad_order_core_small` | link stage, pickers and tag state, 64 tags (128) | TAG_COUNT=64 (small build) | 28,743 | not run | 13 | - | - | - | - | - | - |
-| `hy_quad_order_reserve_small` | tag reservation, full size | small build | 3,558 | 5,086 | 0 | 620.4 / 0.0 | 51.0 % | +253.4 / +56.4 | +648.0 / +29.8 | 0 | 0 |
+| `hy_quad_order_reserve_small` | tag reservation, full size | small build | 3,558 | 5,086, earlier RTL | 0 | 620.4 / 0.0 | 51.0 % | +253.4 / +56.4 | +648.0 / +29.8 | 0 | 0 |
 | `hy_quad_order_valid_small` | scoreboard valid bits, full size | small build | 6,583 | 6,524 | 0 | 899.5 / 0.0 | 44.7 % | +195.0 / +112.1 | +562.7 / +62.2 | 0 | 0 |
 | `hy_quad_order_scoreboard_small` | one of 4 scoreboard tag RAMs, full size | WIDTH=28 DEPTH=64 (small build) | 9,427 | 9,513 | 0 | 1359.9 / 0.0 | 45.2 % | +806.3 / +96.1 | +1192.8 / +30.5 | 0 | 0 |
-| `hy_quad_order_count_small` | block and late counts, full size | small build | 2,171 | 2,385 | 0 | 301.8 / 0.0 | 45.4 % | +1042.9 / +93.3 | +1376.6 / +39.7 | 0 | 0 |
+| `hy_quad_order_count_small` | block and late counts, full size | small build | 2,171 | 2,385, earlier RTL | 0 | 301.8 / 0.0 | 45.4 % | +1042.9 / +93.3 | +1376.6 / +39.7 | 0 | 0 |
 | `hy_list_manager_append` | append stage, 1 set of 2 ways (16 sets) | SETS=1 WAYS=2 | 25,753 | not run | 0 | - | - | - | - | - | - |
 | `hy_list_manager_map` | listed map, full size | - | 26,656 | not run | 16 | - | - | - | - | - | - |
 | `hy_list_manager_queue` | entry queue, full size | - | 13,328 | 14,364 | 0 | 1920.8 / 0.0 | 36.3 % | +329.4 / +62.8 | +686.2 / +37.2 | 0 | 0 |
@@ -334,35 +326,36 @@ describes the flow, the runs and their commits.
 | `hy_list_manager_queue_small` | entry queue, full size | small build | 12,910 | 13,770 | 0 | 1858.3 / 0.0 | 36.0 % | +323.3 / +69.6 | +669.9 / +37.4 | 0 | 0 |
 | `hy_list_manager_wr_small` | write port, full size | small build | 16,122 | 16,931 | 0 | 2312.2 / 0.0 | 47.5 % | +612.7 / +56.2 | +897.6 / +30.3 | 0 | 0 |
 | `hy_binner_front` | stages 1 to 6 with their multipliers, full size | - | 38,164 | not run | 0 | - | - | - | - | - | - |
-| `hy_binner_window` | sample window test, full size | - | 33,466 | not run | 0 | - | - | - | - | - | - |
+| `hy_binner_window` | sample window test, full size | - | 31,986 | not run | 0 | - | - | - | - | - | - |
+| `hy_binner_band` | corner tests of the parts outside the sample window, full size | - | 24,159 | stopped in detailed routing | 0 | - | - | - | - | - | - |
 | `hy_binner_desc` | tile descriptor stage, full size | - | 21,660 | 23,288 | 0 | 2799.1 / 0.0 | 46.2 % | +196.9 / +56.4 | +978.1 / +25.8 | 0 | 0 |
 | `hy_binner_walk` | tile walk, full size | - | 23,740 | 25,228 | 0 | 3389.2 / 0.0 | 47.1 % | +397.3 / +40.7 | +721.5 / +32.0 | 0 | 0 |
 | `hy_binner_emit` | entry emitter, full size | - | 1,188 | 1,934 | 0 | 241.0 / 0.0 | 55.5 % | +657.4 / +55.4 | +816.8 / +27.8 | 0 | 0 |
-| `hy_setup_carry` | work item delay line, full size | - | 25,329 | 26,218 | 0 | 4434.3 / 0.0 | 46.3 % | +669.0 / +63.5 | +1184.6 / +24.1 | 0 | 0 |
+| `hy_setup_carry` | work item delay line, full size | - | 25,329 | 26,218, earlier RTL | 0 | 4434.3 / 0.0 | 46.3 % | +669.0 / +63.5 | +1184.6 / +24.1 | 0 | 0 |
 | `hy_setup_recip` | reciprocal with its 22x22, 25x25 and 25x26 multipliers | - | 30,393 | not run | 0 | - | - | - | - | - | - |
 | `hy_setup_out` | plane and edge step multipliers, clip, output skid | - | 29,100 | not run | 0 | - | - | - | - | - | - |
 | `hy_setup_mul_48x26` | one 48 x 26 multiplier | A_W=48 B_W=26 | 9,245 | 9,676 | 0 | 1167.1 / 0.0 | 45.2 % | +216.2 / +93.1 | +975.2 / +29.3 | 0 | 0 |
 | `hy_setup_mul_25x22` | one 25 x 22 multiplier | A_W=25 B_W=22 | 4,244 | 4,538 | 0 | 544.1 / 0.0 | 44.7 % | +411.0 / +91.1 | +1085.9 / +27.4 | 0 | 0 |
-| `hy_raster_walk` | block walk, full size | - | 24,570 | 26,812 | 0 | 3128.1 / 0.0 | 46.7 % | +55.9 / +59.2 | +546.1 / +25.5 | 0 | 0 |
-| `hy_raster_slots` | triangle slots, 4 slots | SLOTS=4 | 19,154 | 21,107 | 0 | 2535.9 / 0.0 | 47.9 % | +280.7 / +62.3 | +569.5 / +38.7 | 0 | 0 |
+| `hy_raster_walk` | block walk, full size | - | 24,570 | 26,812, earlier RTL | 0 | 3128.1 / 0.0 | 46.7 % | +55.9 / +59.2 | +546.1 / +25.5 | 0 | 0 |
+| `hy_raster_slots` | triangle slots, 4 slots | SLOTS=4 | 19,154 | 21,107, earlier RTL | 0 | 2535.9 / 0.0 | 47.9 % | +280.7 / +62.3 | +569.5 / +38.7 | 0 | 0 |
 | `hy_raster_soff` | sample offsets, full size | - | 20,627 | 22,113 | 0 | 2888.6 / 0.0 | 46.4 % | +201.1 / +85.6 | +984.7 / +25.4 | 0 | 0 |
 | `hy_raster_eval` | evaluator, 2 quad lanes | QUADS=2 | 27,150 | not run | 0 | - | - | - | - | - | - |
 | `hy_raster_lane` | one quad lane of the evaluator | - | 9,701 | 11,927 | 0 | 1336.5 / 0.0 | 38.7 % | +485.2 / +77.3 | +1100.7 / +30.3 | 0 | 0 |
 | `hy_raster_issue` | issue stage, 1 sample depth lane | DEPTHS=1 | 36,467 | not run | 0 | - | - | - | - | - | - |
 | `hy_raster_depth` | one issue lane sample depth unit | - | 11,378 | 12,607 | 0 | 1452.8 / 0.0 | 46.7 % | +225.9 / +93.4 | +939.2 / +29.1 | 0 | 0 |
-| `hy_blend_quad` | per-quad stages of a lane, 8 render states (64) | RENDER_STATES=8 | 6,131 | 8,024 | 0 | 868.7 / 0.0 | 52.1 % | +424.6 / +19.2 | +1077.9 / +28.7 | 0 | 0 |
+| `hy_blend_quad` | per-quad stages of a lane, 8 render states (64) | RENDER_STATES=8 | 6,131 | 8,024, earlier RTL | 0 | 868.7 / 0.0 | 52.1 % | +424.6 / +19.2 | +1077.9 / +28.7 | 0 | 0 |
 | `hy_blend_pixel` | one pixel of a lane with its 4 sample blenders | - | 31,026 | not run | 0 | - | - | - | - | - | - |
-| `hy_blend_clear` | clear flags, 1 tile buffer (2) | BUFFERS=1 | 21,915 | 20,347 | 0 | 2222.7 / 0.0 | 43.0 % | +111.7 / +139.4 | +495.1 / +67.2 | 0 | 0 |
+| `hy_blend_clear` | clear flags, 1 tile buffer (2) | BUFFERS=1 | 21,915 | 20,347, earlier RTL | 0 | 2222.7 / 0.0 | 43.0 % | +111.7 / +139.4 | +495.1 / +67.2 | 0 | 0 |
 | `hy_blend_mem` | tile buffers, 1 buffer and 1 lane (2 and 2) | BUFFERS=1 LANE_COUNT=1 | 30,198 | not run | 32 | - | - | - | - | - | - |
 | `hy_blend_mem_small` | tile buffers, full size | small build | 28,260 | not run | 32 | - | - | - | - | - | - |
-| `hy_depth_stencil_issue` | issue, 1 lane, 1 buffer, 8 render states (2, 2, 64) | LANE_COUNT=1 BUFFERS=1 RENDER_STATES=8 | 13,669 | 17,555 | 0 | 2211.4 / 0.0 | 30.7 % | +187.7 / +61.6 | +598.7 / +30.3 | 0 | 0 |
-| `hy_depth_stencil_early` | early test pipeline, 1 lane, queue of 2 | LANE_COUNT=1 QUEUE_DEPTH=2 | 32,282 | 34,837 | 0 | 4561.4 / 0.0 | 47.7 % | +337.4 / +58.3 | +1087.8 / +27.8 | 0 | 0 |
+| `hy_depth_stencil_issue` | issue, 1 lane, 1 buffer, 8 render states (2, 2, 64) | LANE_COUNT=1 BUFFERS=1 RENDER_STATES=8 | 13,669 | 17,555, earlier RTL | 0 | 2211.4 / 0.0 | 30.7 % | +187.7 / +61.6 | +598.7 / +30.3 | 0 | 0 |
+| `hy_depth_stencil_early` | early test pipeline, 1 lane, queue of 2 | LANE_COUNT=1 QUEUE_DEPTH=2 | 32,282 | 34,837, earlier RTL | 0 | 4561.4 / 0.0 | 47.7 % | +337.4 / +58.3 | +1087.8 / +27.8 | 0 | 0 |
 | `hy_depth_stencil_late` | late test pipeline, 1 lane | LANE_COUNT=1 | 29,075 | not run | 0 | - | - | - | - | - | - |
 | `hy_depth_stencil_bounds` | coarse bounds, 1 buffer | BUFFERS=1 | 31,861 | not run | 0 | - | - | - | - | - | - |
 | `hy_depth_stencil_mem` | tile buffers and word select, 1 buffer, 1 lane (2, 2) | WR_N=5 BUFFERS=1 LANE_COUNT=1 | 24,386 | stopped in global routing | 32 | - | - | - | - | - | - |
 | `hy_setup_flags` | setup valid pipeline and flags, full size | - | 624 | 735 | 0 | 112.3 / 0.0 | 45.0 % | +563.2 / +49.5 | +783.7 / +28.3 | 0 | 0 |
-| `hy_setup_terms` | vertex differences and gradient terms, full size | - | 8,332 | 9,560 | 0 | 1125.2 / 0.0 | 49.2 % | +490.1 / +69.4 | +1113.6 / +26.0 | 0 | 0 |
-| `hy_setup_terms_small` | vertex differences and gradient terms, full size | small build | 8,140 | 9,370 | 0 | 1110.7 / 0.0 | 48.5 % | +435.2 / +67.8 | +1089.0 / +28.5 | 0 | 0 |
+| `hy_setup_terms` | vertex differences and gradient terms, full size | - | 8,332 | 9,560, earlier RTL | 0 | 1125.2 / 0.0 | 49.2 % | +490.1 / +69.4 | +1113.6 / +26.0 | 0 | 0 |
+| `hy_setup_terms_small` | vertex differences and gradient terms, full size | small build | 8,140 | 9,370, earlier RTL | 0 | 1110.7 / 0.0 | 48.5 % | +435.2 / +67.8 | +1089.0 / +28.5 | 0 | 0 |
 | `hy_setup_mul_22x22` | one 22 x 22 edge multiplier | A_W=22 B_W=22 | 3,538 | 3,821 | 0 | 460.8 / 0.0 | 45.7 % | +316.6 / +86.0 | +1044.5 / +24.8 | 0 | 0 |
 | `hy_list_manager_control` | list manager control, full size | - | 1,906 | 2,928 | 0 | 299.4 / 0.0 | 31.4 % | +54.7 / +45.3 | +535.5 / +25.5 | 0 | 0 |
 | `hy_binner_stream` | stream input and output buffer, full size | - | 3,302 | 4,064 | 0 | 507.3 / 0.0 | 50.3 % | +740.3 / +45.5 | +854.9 / +25.6 | 0 | 0 |
@@ -398,34 +391,48 @@ was not run, and the netlist after the layout split was not checked.
 Every item below is a missed target, a feature not yet built or a weakness
 found during development. A failing top-level test stays in the suite in
 `dv/tests/cases/known_large.list` or `known_small.list`, which `make test`
-runs and reports without failing. Both lists are empty at present.
+runs and reports without failing. Both lists hold `rule_axi_read_budget`
+(item 16).
 
-1. The tile gap is met on the four measured seeds, but a tile still waits
-   for the buffer of the tile two before it (four in the small build), and
-   that buffer waits for the tile's slowest quad. A shader response delayed
-   far past 200 clocks near the end of a tile shows as a gap. The large
-   build gave 17 clocks on seed 2 before the tile scheduler registered its
-   list returns, which moved the later events, and 1 after. Such delays
-   grow with the
-   request rate, because the shader model serves due responses in random
-   order.
+1. The tile gap and the quad rate are met on the measured seeds, but with
+   little margin on scattered triangles (item 17). Light tiles stay bound
+   by the writeback. The writer takes 128 beats for a tile of the large
+   build, so a run of tiles with fewer than about 208 quads each, an
+   overdraw under about 0.8, shows gaps over 24 clocks whatever the number
+   of tile buffers. A shader response delayed far past 200 clocks near the
+   end of a tile also shows as a gap, and such delays grow with the request
+   rate, because the shader model serves due responses in random order.
 2. With random depth order the rate falls, as expected from early kills (a
    two-quad rasterizer is capped near 1.66 quads per clock at 15% kills).
-3. With write responses 200 clocks late the rate falls to 1.374 (large) and
-   0.739 (small) quads per clock. A tile row is only 4 beats in both builds,
-   so 32 outstanding row bursts carry at most 128 beats per 200 clocks, below
-   what a tile needs.
-4. Timing with wires is known only for the blocks laid out so far (see
-   Layout), 47 of the 71. The full design is timed only before
-   placement, where the large build met 425 MHz by 14.9 ps in its last
-   join. That path was shortened after it, and the quad ordering core
-   alone now has +150.6 ps, but the joined design was not synthesized
-   again.
-   Several blocks carry wide bank ports, so their dies are set by their
-   pins, and detailed routing of such a die needs memory for its area. The
-   depth-stencil tile buffer block carries 4,241 port bits and its early
-   and late pipelines about 3,700. The gate-level checks ran on the small
-   build's netlist from before the layout split.
+3. With write responses 200 clocks late the rate falls to 1.799 (large)
+   and 0.965 (small) quads per clock. A tile row is only 4 beats in both
+   builds, so 32 outstanding row bursts carry at most 128 beats per 200
+   clocks, below what a tile of the large build needs at full rate.
+4. Timing with wires is known only for the blocks laid out at their present
+   RTL. Of the 47 named blocks with a routed row, 17 changed after their
+   row, found by comparing the elaborated blocks of both commits in Yosys,
+   because the tile buffer change widened the tile buffer number that
+   travels with every tile and doubled the per-buffer state. Their rows
+   stand for the RTL of their own commits: the tile scheduler, both resolve
+   walks and the reload, the quad ordering reserve and counts of both
+   builds, the work item delay line, both setup terms blocks, the
+   rasterizer walk and triangle slots, the blend quad stages and clear
+   flags, and the depth-stencil issue and early pipeline. The arbiter of
+   both builds was laid out again and passes. Layouts of the large quad
+   ordering reserve and counts and of the binner's part tests
+   (`hy_binner_band`) were stopped in detailed routing at the end of the
+   machine time and give no result. The full design is timed only before
+   placement, on RTL from before the layout split, where the large build
+   met 425 MHz by 14.9 ps, and it was not synthesized again after the tile
+   buffer change, the part tests or the small build's 16 triangle slots.
+   Before placement, unit synthesis gives +509.1 ps for the arbiter,
+   +379.4 ps for the part tests, +459.9 ps for the binner window and
+   +213.2 ps for the small rasterizer (181,809 cells, 130,242 with 8
+   slots). Several blocks carry wide bank ports, so their dies are set by
+   their pins, and detailed routing of such a die needs memory for its
+   area. The depth-stencil tile buffer block carries 4,241 port bits and
+   its early and late pipelines about 3,700. The gate-level checks ran on
+   the small build's netlist from before the layout split.
 5. The binner's 256-bit triangle record is still registered in fourteen
    places, and `hy_blend` keeps a clear flag per pixel (2,048 in the large
    build) where one per quad was not tried.
@@ -437,7 +444,9 @@ runs and reports without failing. Both lists are empty at present.
    without reset starting at zero, and one beat for the flush. Error
    responses, the listed map and fifteen-entry chunks are not proven, and
    neither are the second shader lane, tile ends and buffer turns of the
-   ordering unit.
+   ordering unit. The turns of two tile buffers in one RAM buffer are
+   checked by the message model, the ordering unit testbench with its fault
+   builds and `review_dr26`, not by a proof.
 7. The time limits of the proofs (900 s, and 240 s for the AXI arbiter) and of the top-level cases (900 s)
    are wall-clock limits. On a heavily loaded machine the quad ordering
    proof took 586 s and two coverage cases reached the limit, so a run on a
@@ -478,3 +487,20 @@ runs and reports without failing. Both lists are empty at present.
     word. Two other faults on the same select (the flag inverted, or taken
     from the side reader) were caught by the same assertion and were not
     tried without assertions.
+16. The block reaches 32 writes outstanding (`rule_axi_write_budget`) but
+    not 64 reads. With reads answered after 1,000 clocks it has 34 reads
+    outstanding (`rule_axi_read_budget`, a known-list case), because the
+    tile scheduler tracks 32 reads and a reload has data space for two
+    bursts. The arbiter itself lets one client reach 64 reads (its cover
+    proof).
+17. The lowest of the twelve scattered frames gives 1.802 quads per
+    clock in the large build and 0.904 in the small build, against 1.8
+    and 0.9. The small build keeps 16 triangle slots in the rasterizer,
+    each holding the whole setup item. A slot that keeps only the fields
+    the later stages read, or that is freed when its item turns out empty,
+    was not tried.
+18. A tile that claims its tile buffer ahead of the owner of its RAM
+    buffer can wait for tags, because the tags cover about 128 clocks of
+    issue (256 at two quads per clock, 128 at one) while the owner's last
+    quads drain (design review DR-27). No measured frame showed this as a
+    gap.
