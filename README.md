@@ -107,9 +107,8 @@ The same stages run one after another with
 File lists are `rtl/hy_large.f` and `rtl/hy_small.f`. `.ci/run` runs the
 same stages on a clean clone as one parallel make (`make -j -k ci`), in which
 builds, cases, proofs and mutant rows share the job count and the longest
-cases start first. At commit 303358e, on an 8-core machine with an empty
-HOME, while two layout runs held three cores each for part of the time, it
-passed in 22.8 minutes of wall time.
+cases start first. At commit ff1283f, on an 8-core machine with an empty
+HOME and nothing else running, it passed in 27.1 minutes of wall time.
 
 ## Measured results
 
@@ -227,7 +226,7 @@ apply the late port's ready last. In the list manager, the line state is
 split by bank, which let ABC map the append stage in 17 minutes where it had
 not finished in 50, and the number of a new list chunk is chosen last, which
 removed a 324 ps miss of the unit. No change adds a clock of latency. The
-`make measure` figures above come from the CI run at commit 1934f76.
+`make measure` figures above come from the CI run at commit ff1283f.
 
 For layout, the units were then split into 71 blocks of at most about
 40,000 cells (Layout, below). The split moved logic between modules and
@@ -267,8 +266,8 @@ listed in the following table.
 
 | Build | Lines   | Branches | Threshold | Cover points hit |
 |-------|---------|----------|-----------|------------------|
-| Large | 96.5 %  | 96.5 %   | 90 %      | 359 of 359       |
-| Small | 96.7 %  | 97.1 %   | 90 %      | 358 of 358       |
+| Large | 96.9 %  | 96.6 %   | 90 %      | 361 of 361       |
+| Small | 96.9 %  | 97.1 %   | 90 %      | 360 of 360       |
 
 Of the 30 planted faults of `make mutants`, 27 are killed by their cases, 2
 are proved equivalent (1 by eqy and 1 by a miter proved with SymbiYosys) and
