@@ -303,5 +303,7 @@ another's data. The AXI arbiter counts outstanding reads and writes against
 the master's limits and gives each client a reserve, which is held back from
 the other clients only while that client requests. One client can therefore
 fill the master alone, as the writeback does with clear-only tiles, and none
-can starve another. An AXI error response sets a sticky error bit and the frame
-still completes.
+can starve another. The tile scheduler tracks 32 reads, and a reload reads
+in bursts of two beats into 64 beats of data space, so the two together fill
+the master's 64 reads while a spilled tile is reloaded from slow memory. An
+AXI error response sets a sticky error bit and the frame still completes.

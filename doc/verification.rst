@@ -415,8 +415,7 @@ and the decoded lists of a frame that fits in one pass.
      - ``rule_axi_read_budget``
      - The specification does not say how many reads each client keeps in
        flight or how it splits a reload, so the case offers list, record and
-       reload reads together, and whether they reach 64 depends on those
-       limits.
+       reload reads together and requires exactly 64 at the peak.
    * - No client is starved while the scheduler and the writeback read
        together, under reads and write responses of 100 to 400 clocks
      - AXI4 usage, Partial render

@@ -40,7 +40,11 @@ module hy_resolve_writeback_reload
     output logic o_idle
 );
 
-  localparam int RBUF = 32;
+  // Reads of two beats each into 64 beats of data space, so that a reload
+  // keeps up to 32 reads in flight, as many as the tile scheduler tracks,
+  // and the two fill the master's 64 reads when memory answers late.
+  localparam int RD_BEATS = 2;
+  localparam int RBUF = 64;
   localparam int RBUF_W = $clog2(RBUF + 1);
   localparam int ALL_BEATS = 2 * TILE_BEATS;
   localparam int ALL_W = $clog2(ALL_BEATS + 1);
@@ -161,7 +165,7 @@ module hy_resolve_writeback_reload
                                                               : beats_left_r;
 
   always_comb begin
-    burst_beats = BEATS_W'(MAX_BEATS);
+    burst_beats = BEATS_W'(RD_BEATS);
     if (room_4k < 13'(burst_beats)) begin
       burst_beats = BEATS_W'(room_4k);
     end

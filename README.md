@@ -67,7 +67,8 @@ middle of a frame, the block renders what it has, spills, and resumes.
 - APB4 registers, a four-deep frame queue that captures the render states at
   push, and an AXI4 arbiter with per-client IDs and reserves that are held
   back only while their client requests, so one client can use all 64 reads
-  or 32 writes.
+  or 32 writes. The tile scheduler and a reload each keep up to 32 reads in
+  flight, so a reload with slow memory reaches the 64 reads.
 
 The specification is [doc/interface.rst](doc/interface.rst). The units are
 described in [doc/architecture.rst](doc/architecture.rst), the ordering
@@ -390,11 +391,10 @@ was not run, and the netlist after the layout split was not checked.
 Every item below is a missed target, a feature not yet built or a weakness
 found during development. A failing top-level test stays in the suite in
 `dv/tests/cases/known_large.list` or `known_small.list`, which `make test`
-runs and reports without failing. Both lists hold `rule_axi_read_budget`
-(item 16).
+runs and reports without failing. Both lists are empty at present.
 
 1. The tile gap and the quad rate are met on the measured seeds, but with
-   little margin on scattered triangles (item 17). Light tiles stay bound
+   little margin on scattered triangles (item 16). Light tiles stay bound
    by the writeback. The writer takes 128 beats for a tile of the large
    build, so a run of tiles with fewer than about 208 quads each, an
    overdraw under about 0.8, shows gaps over 24 clocks whatever the number
@@ -486,19 +486,13 @@ runs and reports without failing. Both lists hold `rule_axi_read_budget`
     word. Two other faults on the same select (the flag inverted, or taken
     from the side reader) were caught by the same assertion and were not
     tried without assertions.
-16. The block reaches 32 writes outstanding (`rule_axi_write_budget`) but
-    not 64 reads. With reads answered after 1,000 clocks it has 34 reads
-    outstanding (`rule_axi_read_budget`, a known-list case), because the
-    tile scheduler tracks 32 reads and a reload has data space for two
-    bursts. The arbiter itself lets one client reach 64 reads (its cover
-    proof).
-17. The lowest of the twelve scattered frames gives 1.802 quads per
+16. The lowest of the twelve scattered frames gives 1.802 quads per
     clock in the large build and 0.904 in the small build, against 1.8
     and 0.9. The small build keeps 16 triangle slots in the rasterizer,
     each holding the whole setup item. A slot that keeps only the fields
     the later stages read, or that is freed when its item turns out empty,
     was not tried.
-18. A tile that claims its tile buffer ahead of the owner of its RAM
+17. A tile that claims its tile buffer ahead of the owner of its RAM
     buffer can wait for tags, because the tags cover about 128 clocks of
     issue (256 at two quads per clock, 128 at one) while the owner's last
     quads drain (design review DR-27). No measured frame showed this as a
