@@ -227,8 +227,9 @@ Variable                        Default                                  Sets
 ``GLS_TIMEOUT``                 7200                                     Time limit of ``gls-single`` (s)
 ==============================  =======================================  ================================
 
-The small build is the default because its netlist is the smaller (1.40
-million standard cells and 113 macros in the summary of ``make synth``).
+The small build is the default because its netlist is the smaller (1.47
+million standard cells and 116 macros in the summary of ``make synth-small``
+at commit cecfa8a).
 
 ``make gls-single`` runs the top-level test ``single`` (seed 1) on the
 netlist and passes as it passes in ``make test-top``. The image, the depth

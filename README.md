@@ -207,7 +207,12 @@ size with those two targets, on the RTL before the layout split described
 below. Their figures are given in the following table, and the runs are
 described in [syn/README.rst](syn/README.rst). The small build was
 synthesized again at commit b70f468, with an earlier form of the layout's
-port constraints, and gave the same figures.
+port constraints, and gave the same figures. It was synthesized and joined
+once more at the present RTL (commit cecfa8a, `make synth-small`): 1,467,889
+standard cells, 180,697 flops, 116 RAM macros, 223,241.2 um2 and +213.2 ps
+with no failing endpoint, on a path from the rasterizer evaluator's slot
+number to the walk's tile counters that the 16 triangle slots lengthened.
+The large build was not synthesized again.
 
 | Figure                          | Large       | Small       | Target |
 |---------------------------------|-------------|-------------|--------|
@@ -229,12 +234,12 @@ not finished in 50, and the number of a new list chunk is chosen last, which
 removed a 324 ps miss of the unit. No change adds a clock of latency. The
 `make measure` figures above come from the CI run at commit ff1283f.
 
-For layout, the units were then split into 71 blocks of at most about
+For layout, the units were then split into 72 blocks of at most about
 40,000 cells (Layout, below). The split moved logic between modules and
 kept every result of the top-level cases, and their clock counts except
 where the tile scheduler now registers its list returns, but it moved the
-boundaries that synthesis keeps, and the joined design was not synthesized
-again after it. In unit runs after the split, `hy_raster` grew from 165,430
+boundaries that synthesis keeps, and the large build's joined design was
+not synthesized again after it. In unit runs after the split, `hy_raster` grew from 165,430
 to 179,694 cells (+365.8 ps), `hy_blend` from 385,485 to 395,643 (+413.5
 ps), `hy_depth_stencil` fell from 316,987 to 307,826 (+483.7 ps), and the
 quad ordering core, which now holds the path that limits the large build,
@@ -281,42 +286,42 @@ OpenROAD flow to a routed die at 2,350 ps, with the port delays counted
 from the clock at a flop of the block, so that input and output hold are
 compared like with like at both corners. Every named block is given in the
 following table, with its cells before layout (`make synth-unit` at its
-parameters) and, for the blocks laid out so far, the row that `make pnr`
-printed for the routed die. The blocks marked "not run" have not been laid
-out for lack of machine time, and those marked "earlier RTL" have a row for
-the RTL of an earlier commit only (Known issues, item 4). Section 5 of
-[syn/README.rst](syn/README.rst) describes the flow, the runs and their
-commits.
+parameters, or the synthesis step of the layout run for the blocks laid out
+at commits c914e08 and cecfa8a) and, for the blocks laid out so far, the row
+that `make pnr` printed for the routed die. Every row stands for the present
+RTL. The blocks marked "not run" have not been laid out for lack of machine
+time (Known issues, item 4). Section 5 of [syn/README.rst](syn/README.rst)
+describes the flow, the runs and their commits.
 
 | Block | Stands for | Parameters | Cells before layout | Cells | Macros | Cell / macro area (um2) | Util | WC setup / hold (ps) | BC setup / hold (ps) | Unrouted | DRC |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `hy_axi_arbiter` | whole unit | - | 4,664 | 7,361 | 0 | 841.3 / 0.0 | 18.9 % | +469.3 / +35.1 | +724.2 / +23.4 | 0 | 0 |
 | `hy_axi_arbiter_small` | whole unit | small build | 3,252 | 4,742 | 0 | 553.2 / 0.0 | 34.9 % | +369.8 / +49.4 | +690.2 / +27.7 | 0 | 0 |
-| `hy_tile_scheduler` | whole unit, 16 records in flight (32) | RECORDS=16 | 38,492 | 43,387, earlier RTL | 26 | 5703.1 / 4085.8 | 43.7 % | +302.5 / +45.5 | +849.9 / +18.7 | 0 | 0 |
+| `hy_tile_scheduler` | whole unit, 16 records in flight (32) | RECORDS=16 | 38,731 | 42,822 | 26 | 5696.6 / 4085.8 | 43.0 % | +285.3 / +44.5 | +807.9 / +30.8 | 0 | 0 |
 | `hy_tile_scheduler_small` | whole unit, 16 records in flight (32) | RECORDS=16 (small build) | 36,259 | not run | 18 | - | - | - | - | - | - |
 | `hy_control` | whole unit, 8 render states (64) | RENDER_STATES=8 | 28,527 | not run | 2 | - | - | - | - | - | - |
 | `hy_control_small` | whole unit, 8 render states (64) | RENDER_STATES=8 (small build) | 30,549 | not run | 2 | - | - | - | - | - | - |
-| `hy_resolve_writeback_walk` | resolve walk, landing queues of 1 (8) | LAND=1 | 24,472 | 27,043, earlier RTL | 0 | 4036.9 / 0.0 | 47.8 % | +533.5 / +48.0 | +757.0 / +27.8 | 0 | 0 |
+| `hy_resolve_writeback_walk` | resolve walk, landing queues of 1 (8) | LAND=1 | 24,826 | 27,440 | 0 | 4081.6 / 0.0 | 47.4 % | +670.1 / +50.6 | +828.7 / +25.6 | 0 | 0 |
 | `hy_resolve_writeback_buf` | writeback buffer control, beat queue of 2 (8) | BEAT_FIFO=2 | 29,525 | not run | 0 | - | - | - | - | - | - |
 | `hy_resolve_writeback_bank` | one of the 8 (small 4) writeback banks, full size | WIDTH=128 DEPTH=32 | 22,752 | 22,816 | 0 | 3200.4 / 0.0 | 45.6 % | +747.3 / +69.9 | +1216.5 / +29.1 | 0 | 0 |
-| `hy_resolve_writeback_reload` | reload, full size | - | 8,334 | 9,216, earlier RTL | 6 | 1189.3 / 612.9 | 40.4 % | +957.5 / +58.6 | +1314.2 / +12.9 | 0 | 0 |
+| `hy_resolve_writeback_reload` | reload, full size | - | 8,413 | 10,035 | 5 | 1250.3 / 1170.4 | 43.2 % | +834.1 / +52.1 | +1294.1 / +18.8 | 0 | 0 |
 | `hy_resolve_writeback_wr` | AXI write port, full size | - | 5,481 | 6,822 | 0 | 770.9 / 0.0 | 42.1 % | +207.4 / +53.8 | +612.8 / +31.9 | 0 | 0 |
 | `hy_resolve_writeback_fill` | clear fill, full size | - | 3,043 | 3,115 | 0 | 396.0 / 0.0 | 41.6 % | +967.3 / +54.9 | +1332.1 / +32.2 | 0 | 0 |
-| `hy_resolve_writeback_walk_small` | resolve walk, landing queues of 1 (8) | LAND=1 (small build) | 16,258 | 17,970, earlier RTL | 0 | 2657.8 / 0.0 | 47.4 % | +751.7 / +52.7 | +868.6 / +24.1 | 0 | 0 |
+| `hy_resolve_writeback_walk_small` | resolve walk, landing queues of 1 (8) | LAND=1 (small build) | 16,772 | 18,654 | 0 | 2739.7 / 0.0 | 47.7 % | +774.3 / +51.0 | +870.2 / +25.8 | 0 | 0 |
 | `hy_resolve_writeback_buf_small` | writeback buffer control, full size | small build | 33,641 | not run | 0 | - | - | - | - | - | - |
-| `hy_resolve_writeback_reload_small` | reload, full size | small build | 27,425 | not run | 0 | - | - | - | - | - | - |
+| `hy_resolve_writeback_reload_small` | reload, full size | small build | 7,643 | 8,286 | 3 | 1060.4 / 702.2 | 41.9 % | +1020.7 / +62.5 | +1351.6 / +17.8 | 0 | 0 |
 | `hy_resolve_writeback_wr_small` | AXI write port, full size | small build | 4,401 | 5,236 | 0 | 627.9 / 0.0 | 49.1 % | +346.3 / +47.9 | +672.6 / +30.8 | 0 | 0 |
 | `hy_resolve_writeback_fill_small` | clear fill, full size | small build | 3,228 | 3,240 | 0 | 408.2 / 0.0 | 40.5 % | +1049.7 / +59.1 | +1371.9 / +31.0 | 0 | 0 |
 | `hy_quad_order_core` | link stage, pickers and tag state, 32 tags (256) | TAG_COUNT=32 | 30,450 | not run | 36 | - | - | - | - | - | - |
-| `hy_quad_order_reserve` | tag reservation, full size | - | 7,435 | 10,101, earlier RTL | 0 | 1240.7 / 0.0 | 34.7 % | +333.7 / +63.2 | +672.8 / +24.9 | 0 | 0 |
+| `hy_quad_order_reserve` | tag reservation, full size | - | 7,512 | 10,202 | 0 | 1260.3 / 0.0 | 34.1 % | +259.1 / +54.2 | +633.0 / +24.0 | 0 | 0 |
 | `hy_quad_order_valid` | scoreboard valid bits, full size | - | 21,027 | not run | 0 | - | - | - | - | - | - |
 | `hy_quad_order_scoreboard` | one of 4 scoreboard tag RAMs, full size | WIDTH=32 DEPTH=128 | 22,094 | 21,842 | 0 | 3116.2 / 0.0 | 45.5 % | +536.4 / +80.0 | +1115.2 / +36.2 | 0 | 0 |
-| `hy_quad_order_count` | block and late counts, full size | - | 6,592 | 6,902, earlier RTL | 0 | 874.4 / 0.0 | 45.5 % | +709.2 / +94.0 | +1218.2 / +40.1 | 0 | 0 |
+| `hy_quad_order_count` | block and late counts, full size | - | 13,821 | 14,364 | 0 | 1804.9 / 0.0 | 45.8 % | +619.7 / +88.1 | +1174.3 / +36.4 | 0 | 0 |
 | `hy_quad_order_core_small` | link stage, pickers and tag state, 64 tags (128) | TAG_COUNT=64 (small build) | 28,743 | not run | 13 | - | - | - | - | - | - |
-| `hy_quad_order_reserve_small` | tag reservation, full size | small build | 3,558 | 5,086, earlier RTL | 0 | 620.4 / 0.0 | 51.0 % | +253.4 / +56.4 | +648.0 / +29.8 | 0 | 0 |
+| `hy_quad_order_reserve_small` | tag reservation, full size | small build | 3,761 | 5,336 | 0 | 656.7 / 0.0 | 54.0 % | +238.9 / +49.3 | +632.9 / +27.2 | 0 | 0 |
 | `hy_quad_order_valid_small` | scoreboard valid bits, full size | small build | 6,583 | 6,524 | 0 | 899.5 / 0.0 | 44.7 % | +195.0 / +112.1 | +562.7 / +62.2 | 0 | 0 |
 | `hy_quad_order_scoreboard_small` | one of 4 scoreboard tag RAMs, full size | WIDTH=28 DEPTH=64 (small build) | 9,427 | 9,513 | 0 | 1359.9 / 0.0 | 45.2 % | +806.3 / +96.1 | +1192.8 / +30.5 | 0 | 0 |
-| `hy_quad_order_count_small` | block and late counts, full size | small build | 2,171 | 2,385, earlier RTL | 0 | 301.8 / 0.0 | 45.4 % | +1042.9 / +93.3 | +1376.6 / +39.7 | 0 | 0 |
+| `hy_quad_order_count_small` | block and late counts, full size | small build | 4,252 | 4,517 | 0 | 587.6 / 0.0 | 45.9 % | +990.8 / +87.7 | +1352.4 / +40.8 | 0 | 0 |
 | `hy_list_manager_append` | append stage, 1 set of 2 ways (16 sets) | SETS=1 WAYS=2 | 25,753 | not run | 0 | - | - | - | - | - | - |
 | `hy_list_manager_map` | listed map, full size | - | 26,656 | not run | 16 | - | - | - | - | - | - |
 | `hy_list_manager_queue` | entry queue, full size | - | 13,328 | 14,364 | 0 | 1920.8 / 0.0 | 36.3 % | +329.4 / +62.8 | +686.2 / +37.2 | 0 | 0 |
@@ -325,37 +330,37 @@ commits.
 | `hy_list_manager_append_small` | append stage, 1 set of 2 ways (16 sets) | SETS=1 WAYS=2 (small build) | 16,932 | 17,394 | 0 | 2294.5 / 0.0 | 45.7 % | +149.4 / +58.4 | +576.1 / +39.6 | 0 | 0 |
 | `hy_list_manager_queue_small` | entry queue, full size | small build | 12,910 | 13,770 | 0 | 1858.3 / 0.0 | 36.0 % | +323.3 / +69.6 | +669.9 / +37.4 | 0 | 0 |
 | `hy_list_manager_wr_small` | write port, full size | small build | 16,122 | 16,931 | 0 | 2312.2 / 0.0 | 47.5 % | +612.7 / +56.2 | +897.6 / +30.3 | 0 | 0 |
-| `hy_binner_front` | stages 1 to 6 with their multipliers, full size | - | 38,164 | not run | 0 | - | - | - | - | - | - |
-| `hy_binner_window` | sample window test, full size | - | 31,986 | not run | 0 | - | - | - | - | - | - |
-| `hy_binner_band` | corner tests of the parts outside the sample window, full size | - | 24,159 | stopped in detailed routing | 0 | - | - | - | - | - | - |
+| `hy_binner_front` | stages 1 to 6 with their multipliers, full size | - | 38,148 | 39,401 | 0 | 4939.2 / 0.0 | 45.9 % | +91.1 / +41.2 | +736.7 / +24.7 | 0 | 0 |
+| `hy_binner_window` | sample window test, full size | - | 31,986 | 31,747 | 0 | 3809.2 / 0.0 | 44.3 % | +381.4 / +64.8 | +867.9 / +31.4 | 0 | 0 |
+| `hy_binner_band` | corner tests of the parts outside the sample window, full size | - | 24,159 | 24,563 | 0 | 3087.2 / 0.0 | 45.1 % | +73.8 / +69.1 | +916.3 / +29.3 | 0 | 0 |
 | `hy_binner_desc` | tile descriptor stage, full size | - | 21,660 | 23,288 | 0 | 2799.1 / 0.0 | 46.2 % | +196.9 / +56.4 | +978.1 / +25.8 | 0 | 0 |
 | `hy_binner_walk` | tile walk, full size | - | 23,740 | 25,228 | 0 | 3389.2 / 0.0 | 47.1 % | +397.3 / +40.7 | +721.5 / +32.0 | 0 | 0 |
 | `hy_binner_emit` | entry emitter, full size | - | 1,188 | 1,934 | 0 | 241.0 / 0.0 | 55.5 % | +657.4 / +55.4 | +816.8 / +27.8 | 0 | 0 |
-| `hy_setup_carry` | work item delay line, full size | - | 25,329 | 26,218, earlier RTL | 0 | 4434.3 / 0.0 | 46.3 % | +669.0 / +63.5 | +1184.6 / +24.1 | 0 | 0 |
+| `hy_setup_carry` | work item delay line, full size | - | 25,425 | 26,324 | 0 | 4447.5 / 0.0 | 46.5 % | +671.9 / +61.7 | +1148.9 / +24.4 | 0 | 0 |
 | `hy_setup_recip` | reciprocal with its 22x22, 25x25 and 25x26 multipliers | - | 30,393 | not run | 0 | - | - | - | - | - | - |
 | `hy_setup_out` | plane and edge step multipliers, clip, output skid | - | 29,100 | not run | 0 | - | - | - | - | - | - |
 | `hy_setup_mul_48x26` | one 48 x 26 multiplier | A_W=48 B_W=26 | 9,245 | 9,676 | 0 | 1167.1 / 0.0 | 45.2 % | +216.2 / +93.1 | +975.2 / +29.3 | 0 | 0 |
 | `hy_setup_mul_25x22` | one 25 x 22 multiplier | A_W=25 B_W=22 | 4,244 | 4,538 | 0 | 544.1 / 0.0 | 44.7 % | +411.0 / +91.1 | +1085.9 / +27.4 | 0 | 0 |
-| `hy_raster_walk` | block walk, full size | - | 24,570 | 26,812, earlier RTL | 0 | 3128.1 / 0.0 | 46.7 % | +55.9 / +59.2 | +546.1 / +25.5 | 0 | 0 |
-| `hy_raster_slots` | triangle slots, 4 slots | SLOTS=4 | 19,154 | 21,107, earlier RTL | 0 | 2535.9 / 0.0 | 47.9 % | +280.7 / +62.3 | +569.5 / +38.7 | 0 | 0 |
+| `hy_raster_walk` | block walk, full size | - | 34,067 | 39,008 | 0 | 4335.4 / 0.0 | 36.6 % | +18.3 / +67.3 | +508.9 / +26.5 | 0 | 0 |
+| `hy_raster_slots` | triangle slots, 4 slots | SLOTS=4 | 19,183 | 21,131 | 0 | 2538.1 / 0.0 | 47.9 % | +301.0 / +71.1 | +619.1 / +36.8 | 0 | 0 |
 | `hy_raster_soff` | sample offsets, full size | - | 20,627 | 22,113 | 0 | 2888.6 / 0.0 | 46.4 % | +201.1 / +85.6 | +984.7 / +25.4 | 0 | 0 |
 | `hy_raster_eval` | evaluator, 2 quad lanes | QUADS=2 | 27,150 | not run | 0 | - | - | - | - | - | - |
 | `hy_raster_lane` | one quad lane of the evaluator | - | 9,701 | 11,927 | 0 | 1336.5 / 0.0 | 38.7 % | +485.2 / +77.3 | +1100.7 / +30.3 | 0 | 0 |
 | `hy_raster_issue` | issue stage, 1 sample depth lane | DEPTHS=1 | 36,467 | not run | 0 | - | - | - | - | - | - |
 | `hy_raster_depth` | one issue lane sample depth unit | - | 11,378 | 12,607 | 0 | 1452.8 / 0.0 | 46.7 % | +225.9 / +93.4 | +939.2 / +29.1 | 0 | 0 |
-| `hy_blend_quad` | per-quad stages of a lane, 8 render states (64) | RENDER_STATES=8 | 6,131 | 8,024, earlier RTL | 0 | 868.7 / 0.0 | 52.1 % | +424.6 / +19.2 | +1077.9 / +28.7 | 0 | 0 |
+| `hy_blend_quad` | per-quad stages of a lane, 8 render states (64) | RENDER_STATES=8 | 6,136 | 8,069 | 0 | 873.8 / 0.0 | 52.4 % | +489.2 / +19.1 | +1090.1 / +28.6 | 0 | 0 |
 | `hy_blend_pixel` | one pixel of a lane with its 4 sample blenders | - | 31,026 | not run | 0 | - | - | - | - | - | - |
-| `hy_blend_clear` | clear flags, 1 tile buffer (2) | BUFFERS=1 | 21,915 | 20,347, earlier RTL | 0 | 2222.7 / 0.0 | 43.0 % | +111.7 / +139.4 | +495.1 / +67.2 | 0 | 0 |
+| `hy_blend_clear` | clear flags, 1 tile buffer (4) | BUFFERS=1 | 21,915 | 20,366 | 0 | 2223.4 / 0.0 | 43.0 % | +88.1 / +131.9 | +494.7 / +67.6 | 0 | 0 |
 | `hy_blend_mem` | tile buffers, 1 buffer and 1 lane (2 and 2) | BUFFERS=1 LANE_COUNT=1 | 30,198 | not run | 32 | - | - | - | - | - | - |
 | `hy_blend_mem_small` | tile buffers, full size | small build | 28,260 | not run | 32 | - | - | - | - | - | - |
-| `hy_depth_stencil_issue` | issue, 1 lane, 1 buffer, 8 render states (2, 2, 64) | LANE_COUNT=1 BUFFERS=1 RENDER_STATES=8 | 13,669 | 17,555, earlier RTL | 0 | 2211.4 / 0.0 | 30.7 % | +187.7 / +61.6 | +598.7 / +30.3 | 0 | 0 |
-| `hy_depth_stencil_early` | early test pipeline, 1 lane, queue of 2 | LANE_COUNT=1 QUEUE_DEPTH=2 | 32,282 | 34,837, earlier RTL | 0 | 4561.4 / 0.0 | 47.7 % | +337.4 / +58.3 | +1087.8 / +27.8 | 0 | 0 |
+| `hy_depth_stencil_issue` | issue, 1 lane, 1 tile buffer, 8 render states (2, 4, 64) | LANE_COUNT=1 BUFFERS=1 RENDER_STATES=8 | 13,707 | 17,576 | 0 | 2216.1 / 0.0 | 30.8 % | +406.1 / +56.7 | +703.5 / +34.5 | 0 | 0 |
+| `hy_depth_stencil_early` | early test pipeline, 1 lane, queue of 2 | LANE_COUNT=1 QUEUE_DEPTH=2 | 31,550 | 34,640 | 0 | 4607.8 / 0.0 | 47.1 % | +436.1 / +59.9 | +1126.5 / +26.6 | 0 | 0 |
 | `hy_depth_stencil_late` | late test pipeline, 1 lane | LANE_COUNT=1 | 29,075 | not run | 0 | - | - | - | - | - | - |
 | `hy_depth_stencil_bounds` | coarse bounds, 1 buffer | BUFFERS=1 | 31,861 | not run | 0 | - | - | - | - | - | - |
-| `hy_depth_stencil_mem` | tile buffers and word select, 1 buffer, 1 lane (2, 2) | WR_N=5 BUFFERS=1 LANE_COUNT=1 | 24,386 | stopped in global routing | 32 | - | - | - | - | - | - |
+| `hy_depth_stencil_mem` | tile buffers and word select, 1 tile buffer, 1 lane (4, 2) | WR_N=5 BUFFERS=1 LANE_COUNT=1 | 24,386 | stopped in global routing | 32 | - | - | - | - | - | - |
 | `hy_setup_flags` | setup valid pipeline and flags, full size | - | 624 | 735 | 0 | 112.3 / 0.0 | 45.0 % | +563.2 / +49.5 | +783.7 / +28.3 | 0 | 0 |
-| `hy_setup_terms` | vertex differences and gradient terms, full size | - | 8,332 | 9,560, earlier RTL | 0 | 1125.2 / 0.0 | 49.2 % | +490.1 / +69.4 | +1113.6 / +26.0 | 0 | 0 |
-| `hy_setup_terms_small` | vertex differences and gradient terms, full size | small build | 8,140 | 9,370, earlier RTL | 0 | 1110.7 / 0.0 | 48.5 % | +435.2 / +67.8 | +1089.0 / +28.5 | 0 | 0 |
+| `hy_setup_terms` | vertex differences and gradient terms, full size | - | 8,332 | 9,562 | 0 | 1125.0 / 0.0 | 49.1 % | +508.2 / +71.1 | +1117.6 / +26.7 | 0 | 0 |
+| `hy_setup_terms_small` | vertex differences and gradient terms, full size | small build | 8,140 | 9,373 | 0 | 1110.6 / 0.0 | 48.5 % | +441.1 / +67.0 | +1103.5 / +27.8 | 0 | 0 |
 | `hy_setup_mul_22x22` | one 22 x 22 edge multiplier | A_W=22 B_W=22 | 3,538 | 3,821 | 0 | 460.8 / 0.0 | 45.7 % | +316.6 / +86.0 | +1044.5 / +24.8 | 0 | 0 |
 | `hy_list_manager_control` | list manager control, full size | - | 1,906 | 2,928 | 0 | 299.4 / 0.0 | 31.4 % | +54.7 / +45.3 | +535.5 / +25.5 | 0 | 0 |
 | `hy_binner_stream` | stream input and output buffer, full size | - | 3,302 | 4,064 | 0 | 507.3 / 0.0 | 50.3 % | +740.3 / +45.5 | +854.9 / +25.6 | 0 | 0 |
@@ -373,18 +378,19 @@ in their tops. `hy_tbr_top` holds only wiring.
 ### Gate-level checks
 
 The joined netlist of the small build from `make synth-small` (commit
-b70f468, before the layout split) passed both gate-level targets, which run
-outside CI. `make gls-single` ran the top-level case `single` on the netlist
-with the ASAP7 cell models and the project's macro models, and matched the
-reference model (5,316 clocks, 26 s after about an hour of builds on two
-cores). With one read-data bit of the netlist inverted in a copy, the same
-case failed with 1,217 color pixels different, so the check can fail.
+cecfa8a, the present RTL, 1,467,889 standard cells and 116 macros) passed
+both gate-level targets, which run outside CI. `make gls-single` ran the
+top-level case `single` on the netlist with the ASAP7 cell models and the
+project's macro models, and matched the reference model (5,348 clocks,
+16 s after 40 minutes of builds on two cores). With one read-data bit
+inverted at the arbiter's input in a copy of the netlist, the same case
+failed with 1,217 color pixels different, so the check can fail.
 `make gls-reset-x` started the netlist from X in Icarus Verilog, held reset
 for 8 clocks and ran 16 idle clocks, and every control output was known
 (the stream ready, the shader valids and readies, every AXI valid and ready,
 PREADY, PSLVERR and the interrupt), with the valids and readies low in
-reset. Its compile took 149 s and 13.8 GB, and the run 96 s. The large build
-was not run, and the netlist after the layout split was not checked.
+reset. Its compile took 181 s and 14.5 GB, and the run 108 s. The large
+build was not run.
 
 ## Known issues
 
@@ -407,31 +413,32 @@ runs and reports without failing. Both lists are empty at present.
    and 0.965 (small) quads per clock. A tile row is only 4 beats in both
    builds, so 32 outstanding row bursts carry at most 128 beats per 200
    clocks, below what a tile of the large build needs at full rate.
-4. Timing with wires is known only for the blocks laid out at their present
-   RTL. Of the 47 named blocks with a routed row, 17 changed after their
-   row, found by comparing the elaborated blocks of both commits in Yosys,
-   because the tile buffer change widened the tile buffer number that
-   travels with every tile and doubled the per-buffer state. Their rows
-   stand for the RTL of their own commits: the tile scheduler, both resolve
-   walks and the reload, the quad ordering reserve and counts of both
-   builds, the work item delay line, both setup terms blocks, the
-   rasterizer walk and triangle slots, the blend quad stages and clear
-   flags, and the depth-stencil issue and early pipeline. The arbiter of
-   both builds was laid out again and passes. Layouts of the large quad
-   ordering reserve and counts and of the binner's part tests
-   (`hy_binner_band`) were stopped in detailed routing at the end of the
-   machine time and give no result. The full design is timed only before
-   placement, on RTL from before the layout split, where the large build
-   met 425 MHz by 14.9 ps, and it was not synthesized again after the tile
-   buffer change, the part tests or the small build's 16 triangle slots.
-   Before placement, unit synthesis gives +509.1 ps for the arbiter,
-   +379.4 ps for the part tests, +459.9 ps for the binner window and
-   +213.2 ps for the small rasterizer (181,809 cells, 130,242 with 8
-   slots). Several blocks carry wide bank ports, so their dies are set by
-   their pins, and detailed routing of such a die needs memory for its
-   area. The depth-stencil tile buffer block carries 4,241 port bits and
-   its early and late pipelines about 3,700. The gate-level checks ran on
-   the small build's netlist from before the layout split.
+4. Timing with wires is known only for the blocks with a routed row. Every
+   row stands for the present RTL: the 17 blocks that the tile buffer
+   change altered, the binner's part tests (`hy_binner_band`) and both
+   reloads were laid out again at commits c914e08 and cecfa8a, with the
+   binner window and front stages for the first time, and all of them
+   pass. The rasterizer walk, which holds per-buffer state for twice
+   the tile buffers, grew to 39,008 cells with +18.3 ps of WC setup slack.
+   21 of the 72 named blocks have not been laid out: the small tile
+   scheduler, the control unit of both builds, the writeback buffer
+   control of both builds, the quad ordering core of both builds and its
+   large valid bits, the list manager's large append stage, map and tags,
+   the setup reciprocal and output stage, the rasterizer evaluator and
+   issue stage, the blend pixel, the blend tile buffers of both builds, and
+   the depth-stencil late pipeline, bounds and tile buffers, whose run
+   stopped in global routing. The full design is timed only before placement. The
+   small build was synthesized and joined again at the present RTL (commit
+   cecfa8a) and meets 425 MHz by 213.2 ps. The large build was last joined
+   on RTL from before the layout split, where it met 425 MHz by 14.9 ps,
+   and was not synthesized again after the tile buffer change or the part
+   tests. Before placement, unit synthesis gives +509.1 ps for the arbiter,
+   +379.4 ps for the part tests and +459.9 ps for the binner window.
+   Several blocks carry wide bank ports, so their dies are set by their
+   pins, and detailed routing of such a die needs memory for its area. The
+   depth-stencil tile buffer block carries 4,241 port bits and its early
+   and late pipelines about 3,700. The gate-level checks ran on the small
+   build only.
 5. The binner's 256-bit triangle record is still registered in fourteen
    places, and `hy_blend` keeps a clear flag per pixel (2,048 in the large
    build) where one per quad was not tried.
