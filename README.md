@@ -108,8 +108,8 @@ The same stages run one after another with
 File lists are `rtl/hy_large.f` and `rtl/hy_small.f`. `.ci/run` runs the
 same stages on a clean clone as one parallel make (`make -j -k ci`), in which
 builds, cases, proofs and mutant rows share the job count and the longest
-cases start first. At commit ff1283f, on an 8-core machine with an empty
-HOME and nothing else running, it passed in 27.1 minutes of wall time.
+cases start first. At commit 580bea3, on an 8-core machine with an empty
+HOME and nothing else running, it passed in 14.6 minutes of wall time.
 
 ## Measured results
 
@@ -232,7 +232,7 @@ apply the late port's ready last. In the list manager, the line state is
 split by bank, which let ABC map the append stage in 17 minutes where it had
 not finished in 50, and the number of a new list chunk is chosen last, which
 removed a 324 ps miss of the unit. No change adds a clock of latency. The
-`make measure` figures above come from the CI run at commit ff1283f.
+`make measure` figures above come from the CI run at commit 580bea3.
 
 For layout, the units were then split into 72 blocks of at most about
 40,000 cells (Layout, below). The split moved logic between modules and
@@ -273,7 +273,7 @@ listed in the following table.
 | Build | Lines   | Branches | Threshold | Cover points hit |
 |-------|---------|----------|-----------|------------------|
 | Large | 96.9 %  | 96.6 %   | 90 %      | 361 of 361       |
-| Small | 96.9 %  | 97.1 %   | 90 %      | 360 of 360       |
+| Small | 96.9 %  | 97.0 %   | 90 %      | 360 of 360       |
 
 Of the 30 planted faults of `make mutants`, 27 are killed by their cases, 2
 are proved equivalent (1 by eqy and 1 by a miter proved with SymbiYosys) and
