@@ -738,8 +738,9 @@ ID  Client            Traffic                                              Read 
 
 Every burst is INCR with AxSIZE equal to the bus width and an address aligned
 to the bus width, holds at most 16 beats and never crosses a 4 KiB boundary.
-The block has at most 64 reads and 32 writes outstanding, and one client
-alone can use all of them while the other clients do not request. A
+The block has at most 64 reads and 32 writes outstanding. The arbiter lets
+one client use all of them while the other clients do not request, but the
+tile scheduler and a reload each keep at most 32 reads outstanding. A
 requesting client with fewer reads (or writes) outstanding than its reserve
 may take any free one. The rest of its reserve is held back while it
 requests, so a client at or above its own reserve is granted an address only

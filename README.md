@@ -195,9 +195,7 @@ held 152 clocks on average after its tile's end in the large build and
 tile's last quads and by the resolve. Meanwhile the next tile on the same
 RAM buffer claims a tile buffer of its own and is shaded, and its quads
 blend once the RAM buffer is theirs (architecture document, Tile buffers).
-The small build's rasterizer holds 16 triangle slots. With 8, a tile's
-trailing items that issue no quad waited for a slot behind its last quads,
-which left gaps of 27 to 35 clocks on the scattered mesh.
+The small build's rasterizer holds 16 triangle slots.
 
 Synthesis runs bottom-up: `make synth-large` and `make synth-small` map
 every unit of the build as its own run and the top with the units as black
